@@ -1,0 +1,207 @@
+Manteo-NPU architecture
+=======================
+
+Manteo-NPU computes one INT8 convolution layer at a time on an N × N weight-stationary MAC array (N = 32 in the product) with INT32 accumulation. Every output tile is checked with row and column checksums taken modulo 2^32 on the accumulators before requantization, where the checksum identity is exact. A tile with one bad accumulator is corrected before it leaves, a tile that cannot be corrected is computed once more, and a second failure ends the layer as uncorrectable and raises ``fault_o``. What software and the interconnect see is specified in the interface specification (``doc/interface.rst``). This manual describes how the block is built and what each unit promises its neighbours.
+
+The block has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``), released synchronously by ``mnt_rst_sync``. Every unit takes the synchronized reset. There is no clock-domain crossing.
+
+Parameters
+----------
+
+The RTL is written once for a parameter ``N`` and is built at N = 32 (the product) and N = 8 (the reduced build used for fault simulation and reduced-size layout). Every derived size is a localparam in ``rtl/include/mnt_params.vh``, which is included inside each module that has the parameter ``N``. Register offsets, descriptor fields, status codes and verdict kinds are in ``rtl/include/mnt_regs.vh``, which the testbench includes as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Rule
+     - N = 32
+     - N = 8
+   * - Tile
+     - 8N pixels × N channels
+     - 256 × 32
+     - 64 × 8
+   * - Word, weight row, AXI beat
+     - 8N bits
+     - 256
+     - 64
+   * - Data psum at the array output (``PSUM_W``)
+     - 16 + log2 N
+     - 21
+     - 19
+   * - Checksum filter entry (``FILT_W``)
+     - 8 + log2 N
+     - 13
+     - 11
+   * - Checksum psum (``CSUM_W``)
+     - 16 + 2 log2 N
+     - 26
+     - 22
+   * - Input sum (``ISUM_W``)
+     - 8 + log2 8N
+     - 16
+     - 14
+   * - Scratchpad
+     - ``SP_WORDS`` words in 8 banks
+     - 8,192
+     - 2,048
+   * - Weight store
+     - 64 slots of N rows
+     - 64 KiB
+     - 4 KiB
+
+Dataflow
+--------
+
+A layer is split into k-groups of N output channels and into tiles of 8N consecutive output pixels in raster order. The reduction of a tile is split into passes. One pass is one kernel tap (ky, kx) times one group of N input channels, so a tile takes ``P = CG · R²`` passes, in the order ky, kx, then channel group. The loop nest runs k-groups in the outer loop and tiles in the inner loop, so a k-group's weights stay resident while every tile uses them.
+
+During a pass the feeder reads one scratchpad word per pixel, replaces padding and channels at or above C with zero, and drives byte r into array row r. Cell (r, k) holds weight w[r][k], multiplies in one stage and adds the partial sum from the cell above in the next. Column N holds the checksum filter ``wsum[r] = Σk w[r][k]``. The accumulator adds each column's output into its bank, lane by lane, and on a tile's last pass the final values also go to the two syndrome copies.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Command processor
+     - ``mnt_cmd``
+     - APB registers, descriptor queue, descriptor fetch and validation, loop nest, bank allocation, retry, layer status, interrupt, fault output, error log, counters
+   * - DMA
+     - ``mnt_dma``
+     - AXI4 master with four read clients and one write client, bursts split at 16 beats and 4 KiB, error capture
+   * - Activation feeder
+     - ``mnt_act``
+     - input load into the scratchpad, resident-row count, im2col walk, padding and channel zeroing, skew, input sums
+   * - Weight loader
+     - ``mnt_wgt``
+     - weight store, checksum filter built twice, shadow-weight load with a read-time row check, row reads for the row checker
+   * - MAC array
+     - ``mnt_array``
+     - N × N cells and the checksum column, weight swap with the data, exit sums, sideband and pass-tag checks
+   * - Row checker
+     - ``mnt_rck``
+     - N lanes that dot each output channel's weights with the input sums, accumulated over the tile
+   * - Accumulator and ABFT
+     - ``mnt_acc``
+     - two banks of N + 1 lanes × 8N words, read-modify-write, syndromes in two copies, verdict, correction in place
+   * - Output stage
+     - ``mnt_out``
+     - parameter load, requantization or raw INT32, output addressing and write bursts
+
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit sums, both filter builders and the read-time row check, and both syndrome copies with the verdict compare.
+
+Naming
+------
+
+Modules are prefixed ``mnt_``. A signal between units is named ``<source>_<destination>_<name>``, ports end in ``_i`` or ``_o``, pipeline stage registers end in ``_s1``, ``_s2`` and so on, and other state registers end in ``_q``. Every control register has the active-low asynchronous reset, and no logic depends on the initial contents of a memory.
+
+Unit interfaces
+---------------
+
+A cycle number below names the clock cycle in which a value is presented on a port. The value is captured at the rising edge that ends that cycle. A valid/ready pair transfers in every cycle in which both are high, and a valid that has risen is held with its payload until the transfer.
+
+Layer control
+~~~~~~~~~~~~~
+
+``mnt_cmd`` drives the layer configuration (``cmd_cfg_*``) from a validated descriptor. It is stable from the cycle in which ``cmd_layer_start`` pulses until the next pulse. ``cmd_cfg_r`` is the kernel size R (1, 3, 5 or 7), ``cmd_cfg_cg`` and ``cmd_cfg_kg`` are ``ceil(C/N)`` and ``ceil(K/N)``, ``cmd_cfg_passes`` is P and ``cmd_cfg_tiles`` is the number of tiles per k-group, ``ceil(H_out · W_out / 8N)``.
+
+``cmd_abort`` is a level. It rises when a layer must end early (bus error, software abort, uncorrectable tile) and falls in the cycle in which the layer ends. While it is high every unit issues no new request, drops its queued work, discards read data and reports idle once nothing it started is still in flight. Every unit drives an ``*_idle`` level that is high when it holds no work of the current layer. The layer ends when every tile is written and every unit is idle, or, under abort, when every unit is idle.
+
+DMA clients
+~~~~~~~~~~~
+
+The DMA has four read clients (descriptor from ``mnt_cmd``, parameters from ``mnt_out``, weights from ``mnt_wgt``, activations from ``mnt_act``) and one write client (``mnt_out``).
+
+A read request carries a beat-aligned byte address and ``len``, the number of beats minus one (0 to 15). The DMA splits a request that crosses a 4 KiB boundary into two bursts. A client requests only what it has room for: the beats of every request it has made and not yet received must fit its buffer, because read data has no ready. Read data returns on the shared ``dma_rd_data``, ``dma_rd_last`` and ``dma_rd_err`` with the client's own valid. ``dma_rd_last`` marks the last beat of a client request, ``dma_rd_err`` marks a beat whose response was SLVERR or DECERR, and one client's beats return in the order of its requests. Each client has its own ARID (``CLIENT_*`` in the parameter file), and beats of different clients may interleave.
+
+A write request carries the address and ``len``. Its beats follow on the write data port, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The DMA issues an AXI write address only when all the beats of that burst are in its buffer, so the W channel never waits on the output stage. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
+
+The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. Under abort the DMA issues no new address, accepts and drops requests and write data of bursts it has not issued, completes every outstanding burst (read beats are still delivered with their valid, write bursts already issued send their data), and is idle when nothing is outstanding. It keeps at most 8 reads and 8 writes outstanding.
+
+Weight and parameter loads
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cmd_wgt_load`` (k-group g, first slot s) makes the weight loader fetch the P slots of k-group g from ``WGT_BASE + g · P · N²`` into slots s to s + P − 1 modulo 64, build both filter copies, and pulse ``wgt_cmd_load_done``. With P ≤ 32 k-group g uses first slot 32 · (g mod 2), so the next k-group loads while the current one runs. With P > 32 every k-group uses first slot 0 and loads only after the previous one is released. ``cmd_out_param`` (k-group g) makes the output stage fetch the 9 parameter beats of k-group g into buffer g mod 2 and pulse ``out_cmd_param_done``. No parameters are loaded for a raw INT32 layer. A k-group is resident when both have completed.
+
+Tile jobs
+~~~~~~~~~
+
+A tile job from ``mnt_cmd`` to ``mnt_act`` carries the k-group, the first slot of that k-group, the tile origin (oy, ox), the pixel count (1 to 8N), the bank and a retry flag. The command processor issues a job only into a free bank and only when its k-group is resident, and a pending retry takes the next free bank ahead of any new tile.
+
+The feeder runs the P passes of a job in order. Pass j uses slot ``(first slot + j) mod 64``. It walks the job's pixels in raster order from the origin, wrapping at ``W_out``.
+
+Pass handshake and shadow load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before each pass the feeder requests the pass's slot from the weight loader (``act_wgt_req``, valid/ready, with the slot, the bank and a two-bit pass tag that counts passes modulo 4 from the layer start). The weight loader reads the slot's N rows and presents them to the array on ``wgt_arr_sh_*``, row r in cycle Ts + r, without a gap once row 0 has been presented. A row presented in cycle T is in the cells' shadow registers from cycle T + ``ARR_SH_LAT`` + 1 on. Each row carries its checksum-filter entry and the request's pass tag.
+
+``wgt_act_shadow_ready`` rises when the pass may start, no earlier than cycle Ts + ``ARR_SH_LAT`` + 1. The feeder starts the pass by pulsing ``act_wgt_pass_start`` in cycle T0, and ``wgt_act_shadow_ready`` falls in the next cycle. The weight loader may accept the next request after that pulse, but presents the next slot's row 0 no earlier than cycle T0 + ``ARR_SWAP_GUARD``, when every cell of row 0 has copied its shadow weight. Because rows are written one per cycle on both sides, row r of the shadow is always written after row r has swapped and before the next pass reaches it.
+
+Every row read for the shadow load is summed again and compared with both stored filter copies. A mismatch pulses ``wgt_acc_fault`` with the request's bank.
+
+Activations into the array
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With T0 the cycle of ``act_wgt_pass_start``, the feeder presents the byte of row r for pass pixel p in cycle T0 + p + r on ``act_arr_data[8r+7:8r]``, and the sideband for pixel p in cycle T0 + p: ``valid``, ``pass_first`` (pixel 0 only), ``tile_first`` (every pixel of the tile's first pass), ``tile_last`` (every pixel of the tile's last pass), ``bank``, ``pixel`` and the pass tag. A pass presents its L pixels in consecutive cycles. In a cycle without a valid pixel the sideband valid is low and the bytes are zero. The array never stalls.
+
+Cell (r, k) copies its shadow weight into its active weight at the end of cycle T0 + r + k, so pixel 0 of the pass is the first to use it. Column k presents pixel p's psum in cycle T0 + p + ``ARR_OUT_LAT`` + k on ``arr_acc_psum[k]``, and the checksum column presents its psum in cycle T0 + p + ``ARR_OUT_LAT`` + N on ``arr_acc_csum``. The array's output sideband is in lane 0 timing (cycle T0 + p + ``ARR_OUT_LAT``), and the accumulator moves it one lane per cycle.
+
+Pass starts are at least ``PASS_MIN_PERIOD`` cycles apart, and a shorter pass is followed by idle cycles, so that one pixel of two passes reaches an accumulator lane at least that far apart. The feeder starts a tile's pass only when the rows it reads are resident in the scratchpad, its input-sum buffer is free and the shadow is ready.
+
+The feeder starts a tile's last pass only when no earlier last pass is waiting for its verdict, or when exactly one is and the new pass has at least ``LAST_OVERLAP_MIN`` pixels. A last pass waits for its verdict until ``acc_act_syn_done`` pulses for it. This keeps the accumulator's single row-syndrome snapshot free for the next tile.
+
+Input sums
+~~~~~~~~~~
+
+The input sum S[r] of a pass is the signed sum of exactly the bytes driven into row r for the pass's valid pixels, after padding and channel zeroing. The feeder presents each pass's sums to the row checker (``act_rck``, valid/ready, with the slot, the bank and the tile's first and last pass flags) no later than ``ISUM_MAX_LAT`` cycles after the pass's last pixel. It also pulses ``act_arr_isum_valid`` with the same sums once per pass, in pass order and no later than that, for the array's exit-sum check. A pass is not started while its sums would have no buffer.
+
+Row checker
+~~~~~~~~~~~
+
+For each pass the row checker reads the N rows of the pass's slot from the weight loader (``rck_wgt_rd``, request with the slot and row, then data with its own valid, in request order) and adds ``w[r][k] · S[r]`` into lane k, modulo 2^32. Lanes are cleared at a tile's first pass, and after the last pass the tile's row reference is presented to the accumulator (``rck_acc``, valid/ready, N words and the bank) no later than ``RCK_MAX_LAT`` cycles after the last pass's sums were accepted, provided the weight loader grants the reads.
+
+Accumulator and verdict
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives, and the row syndrome is the snapshot minus the row reference.
+
+The checker-fault flags from the array and the weight loader are sticky per bank and are cleared when that bank's verdict is issued. The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is presented no later than ``VERDICT_MAX_LAT`` cycles after the tile's last accumulation, which is the checksum lane's last pixel of the last pass. A single data error is corrected in the bank before the verdict is presented. ``acc_act_syn_done`` pulses when the verdict has been taken.
+
+The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``.
+
+Drain
+~~~~~
+
+A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and the pixel count. The output stage reads every pixel of the bank, requantizes it (or passes the raw INT32 words) and writes it, pulses ``out_cmd_bank_free`` when its last read of the bank is done, and pulses ``out_cmd_written`` with the k-group when the last write response of the tile has arrived. Drains complete in the order they were accepted.
+
+Bank ownership
+~~~~~~~~~~~~~~
+
+A bank belongs to exactly one owner at a time: the feeder's tile from its first pass to its verdict, then the accumulator for correction, then the output stage for the drain. A bank whose tile is retried or whose layer is aborted is freed at its verdict.
+
+Memories
+--------
+
+Every memory sits behind ``mnt_ram_sp`` (single port) or ``mnt_ram_1r1w`` (one read and one write port). A wrapper maps an array over 4,096 bits to the ASAP7 macros named below when ``MNT_MACROS`` is defined, and otherwise keeps its behavioural model for simulation. Read data follows one cycle after the read. Memories are not reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization (N = 32)
+     - Macro
+   * - Scratchpad
+     - 8 banks × 1,024 words × 256 bits
+     - fakeram7_256x256
+   * - Weight store
+     - 2 banks (even and odd rows) × 1,024 rows × 256 bits
+     - fakeram7_256x256
+   * - Checksum filter store
+     - 2,048 rows × 26 bits
+     - fakeram7_2048x39
+   * - Accumulator
+     - 2 banks × 33 lanes × 256 × 32 bits
+     - fakeregfile_128x64

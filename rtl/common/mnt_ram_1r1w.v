@@ -1,0 +1,70 @@
+module mnt_ram_1r1w #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 256
+) (
+    input  wire                     clk_i,
+    input  wire                     we_i,
+    input  wire [$clog2(DEPTH)-1:0] waddr_i,
+    input  wire [        WIDTH-1:0] wdata_i,
+    input  wire                     re_i,
+    input  wire [$clog2(DEPTH)-1:0] raddr_i,
+    output wire [        WIDTH-1:0] rdata_o
+);
+
+  localparam integer ADDR_W = $clog2(DEPTH);
+
+`ifdef MNT_MACROS
+  generate
+    if (WIDTH == 32 && DEPTH == 256) begin : g_macro_128x64
+      // two words share a macro row, the write mask picks the half
+      wire [63:0] macro_rdata;
+      reg half_q;
+      fakeregfile_128x64 u_macro (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i[ADDR_W-1:1]),
+          .rdata_out(macro_rdata),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i[ADDR_W-1:1]),
+          .wdata_in ({wdata_i, wdata_i}),
+          .wmask_in (waddr_i[0] ? {{32{1'b1}}, 32'b0} : {32'b0, {32{1'b1}}})
+      );
+      always @(posedge clk_i) begin
+        if (re_i) begin
+          half_q <= raddr_i[0];
+        end
+      end
+      assign rdata_o = half_q ? macro_rdata[63:32] : macro_rdata[31:0];
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+      always @(posedge clk_i) begin
+        if (we_i) begin
+          mem[waddr_i] <= wdata_i;
+        end
+        if (re_i) begin
+          rdata_q <= mem[raddr_i];
+        end
+      end
+      assign rdata_o = rdata_q;
+    end
+  endgenerate
+`else
+  // behavioural model, a read of the address written in the same cycle returns the old word
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_q;
+
+  always @(posedge clk_i) begin
+    if (we_i) begin
+      mem[waddr_i] <= wdata_i;
+    end
+    if (re_i) begin
+      rdata_q <= mem[raddr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+`endif
+
+endmodule

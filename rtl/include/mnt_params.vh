@@ -1,0 +1,75 @@
+// derived sizes, included inside a module that has parameter N
+
+// array and tile
+localparam integer LOG_N = $clog2(N);
+localparam integer LANES = N + 1;
+localparam integer TILE_PIX = 8 * N;
+localparam integer PIX_W = $clog2(TILE_PIX);
+localparam integer PIX_CNT_W = PIX_W + 1;
+
+// words and bytes
+localparam integer WORD_W = 8 * N;
+localparam integer STRB_W = N;
+localparam integer BEAT_BYTES = N;
+localparam integer BEAT_SHIFT = LOG_N;
+
+// check widths
+localparam integer PSUM_W = 16 + LOG_N;
+localparam integer FILT_W = 8 + LOG_N;
+localparam integer CSUM_W = 16 + 2 * LOG_N;
+localparam integer ISUM_W = 8 + $clog2(8 * N);
+localparam integer ACC_W = 32;
+
+// weight store
+localparam integer SLOTS = 64;
+localparam integer SLOT_W = 6;
+localparam integer PASS_MAX = 64;
+localparam integer PASS_W = 7;
+localparam integer WROW_W = SLOT_W + LOG_N;
+
+// scratchpad
+localparam integer SP_WORDS = (N >= 32) ? 8192 : 256 * N;
+localparam integer SP_ADDR_W = $clog2(SP_WORDS);
+localparam integer SP_BANKS = 8;
+
+// layer limits and field widths
+localparam integer DIM_MAX = 1024;
+localparam integer DIM_W = 11;
+localparam integer CH_MAX = 4096;
+localparam integer CH_W = 13;
+localparam integer CG_W = 8;
+localparam integer KG_W = 8;
+localparam integer TILE_IDX_W = 13;
+localparam integer LAYER_PIX_W = 20;
+localparam integer ADDR_W = 32;
+
+// axi
+localparam integer AXI_ID_W = 4;
+localparam integer AXI_LEN_MAX = 16;
+localparam integer DMA_RD_OUT_MAX = 8;
+localparam integer DMA_WR_OUT_MAX = 8;
+
+// read clients and their ARID
+localparam integer CLIENT_DESC = 0;
+localparam integer CLIENT_PARAM = 1;
+localparam integer CLIENT_WGT = 2;
+localparam integer CLIENT_ACT = 3;
+localparam integer CLIENT_WRITE = 4;
+localparam integer CLIENT_W = 3;
+
+// pipeline contract between units
+localparam integer ARR_SH_LAT = 2;
+localparam integer ARR_OUT_LAT = N + 2;
+localparam integer ARR_SWAP_GUARD = N + 1;
+localparam integer PASS_MIN_PERIOD = 16;
+localparam integer ACC_RMW_MAX = 12;
+localparam integer ISUM_MAX_LAT = N + 4;
+localparam integer RCK_MAX_LAT = N + 16;
+localparam integer LAST_OVERLAP_MIN = N + 64;
+localparam integer ACC_RD_LAT = 2;
+localparam integer VERDICT_MAX_LAT = 48;
+
+// descriptor
+localparam integer DESC_BYTES = 64;
+localparam integer DESC_BEATS = DESC_BYTES / BEAT_BYTES;
+localparam integer PARAM_BEATS = 9;
