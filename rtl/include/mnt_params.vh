@@ -33,14 +33,15 @@ localparam integer SP_ADDR_W = $clog2(SP_WORDS);
 localparam integer SP_BANKS = 8;
 
 // layer limits and field widths
-localparam integer DIM_MAX = 1024;
-localparam integer DIM_W = 11;
-localparam integer CH_MAX = 4096;
+localparam integer DIM_MAX = 512;
+localparam integer DIM_W = 10;
+localparam integer CH_MAX = 2048;
 localparam integer CH_W = 13;
 localparam integer CG_W = 8;
-localparam integer KG_W = 8;
+localparam integer KG_W = 9;
 localparam integer TILE_IDX_W = 13;
-localparam integer LAYER_PIX_W = 20;
+localparam integer LAYER_PIX_W = 18;
+localparam integer LAYER_TILE_W = 20;
 localparam integer ADDR_W = 32;
 
 // axi

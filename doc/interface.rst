@@ -1,0 +1,500 @@
+Manteo-NPU interface specification
+==================================
+
+Manteo-NPU is programmed through an APB register file and reads and writes memory through one AXI4 master port. Software places layer descriptors, tensors, weights and parameter tables in memory and pushes the address of each descriptor into a 16-entry queue. The engine runs the queued layers one after another, checks every output tile with row and column checksums modulo 2^32, and reports the end of each layer through a status register and an interrupt. A layer that cannot be computed correctly raises ``fault_o`` for the safety island.
+
+The block is built for an array dimension N. The product has N = 32. A reduced build with N = 8 has the same behaviour with every N-dependent size scaled as the tables below give. Sizes are in bytes unless stated.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, all ports are synchronous to its rising edge
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB control
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - APB byte address, bits 1:0 ignored
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - APB write data
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - APB read data
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - APB ready
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - APB error, valid with ``apb_pready_o``
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``
+     - 
+     - 
+     - AXI4 write channels: ``awid`` (4), ``awaddr`` (32), ``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awvalid``, ``awready``, ``wdata`` (8N), ``wstrb`` (N), ``wlast``, ``wvalid``, ``wready``, ``bid`` (4), ``bresp`` (2), ``bvalid``, ``bready``
+   * - ``axi_ar*``, ``axi_r*``
+     - 
+     - 
+     - AXI4 read channels: ``arid`` (4), ``araddr`` (32), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2), ``arvalid``, ``arready``, ``rid`` (4), ``rdata`` (8N), ``rresp`` (2), ``rlast``, ``rvalid``, ``rready``
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, high while any enabled interrupt status bit is set
+   * - ``fault_o``
+     - out
+     - 1
+     - uncorrectable layer, level, high until cleared through CTRL
+
+AXI signals not listed (cache, protection, lock, QoS, user) are not driven by the block and are tied by the integrator.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block asynchronously. Its release is synchronized inside the block, and the block leaves reset in the second rising edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low and until that edge, ``apb_pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``irq_o`` and ``fault_o`` are low, so no port accepts or starts a transfer. An APB access that is started during this time waits with ``apb_pready_o`` low and completes normally in the first cycle after the release. From that cycle on every register holds its reset value and the block is idle with an empty queue.
+
+Reset clears every register, counter, queue and the error log, and drops every outstanding AXI transaction without waiting for its data or response. Memories inside the block are not cleared, and nothing depends on their contents. Because a transaction dropped by the block may still be owed data or a response by the interconnect, the integration must follow one of two rules: the engine's interconnect port is reset together with the engine, or software first aborts the running layer (CTRL.ABORT), waits until STATUS.BUSY is 0, and only then asserts ``rst_ni``.
+
+APB
+---
+
+The APB slave has no wait states once the block is out of reset: ``apb_pready_o`` is high in the access phase of every transfer. An access to an address not listed below reads 0 and ignores writes without an error. ``apb_pslverr_o`` is raised only for a refused push into the descriptor queue.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - see text
+     - bits 31:16 are 0x4D4E, bits 15:8 the version (0x01), bits 7:0 the array dimension N
+   * - 0x004
+     - CTRL
+     - WO
+     - 0
+     - write-one pulses: bit 0 RESUME, bit 1 ABORT, bit 2 FLUSH, bit 3 FAULT_CLR, reads 0
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - bit 0 BUSY, bit 1 HALTED, bit 2 FAULT, bit 3 ABORTING, bits 12:8 queue level (0 to 16)
+   * - 0x00C
+     - QUEUE_PUSH
+     - WO
+     - 
+     - write pushes a descriptor address, reads 0
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 LAYER_DONE, bit 1 LAYER_ERROR, bit 2 CORRECTED, bit 3 LOG_OVERFLOW
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - enables for the IRQ_STATUS bits, bits 3:0
+   * - 0x018
+     - LAYER_STATUS
+     - RO
+     - 0
+     - last ended layer: bits 3:0 code, bits 10:8 client of a bus error, bits 31:16 layer ID
+   * - 0x01C
+     - ERR_ADDR
+     - RO
+     - 0
+     - start address of the burst of the last bus error
+   * - 0x020
+     - LAYER_CYCLES
+     - RO
+     - 0
+     - clock cycles of the last ended layer, from its descriptor read request to its end
+   * - 0x024
+     - CNT_LAYERS
+     - RO
+     - 0
+     - layers ended with code OK
+   * - 0x028
+     - CNT_CORRECTED
+     - RO
+     - 0
+     - tiles written after a CORRECTED, ROW_CHECK or COL_CHECK verdict
+   * - 0x02C
+     - CNT_RETRIES
+     - RO
+     - 0
+     - tiles computed a second time
+   * - 0x030
+     - CNT_UNCORR
+     - RO
+     - 0
+     - layers ended with code UNCORRECTABLE
+   * - 0x034
+     - CNT_LOG_DROPPED
+     - RO
+     - 0
+     - error-log entries dropped because the log was full
+   * - 0x040
+     - LOG_STATUS
+     - RO
+     - 0
+     - bits 4:0 number of entries in the error log (0 to 16)
+   * - 0x044
+     - LOG_POP
+     - WO
+     - 
+     - any write removes the oldest entry, reads 0
+   * - 0x048 to 0x054
+     - LOG_ENTRY0 to LOG_ENTRY3
+     - RO
+     - 0
+     - the oldest entry of the error log, all zero when the log is empty
+
+Counters are 32 bits wide, wrap to zero, and are cleared only by reset.
+
+STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort.
+
+``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1, and it follows a change of either register by at most one cycle. IRQ_STATUS bits are set by events and cleared by writing 1. LAYER_DONE is set when a layer ends with code OK, LAYER_ERROR when a layer ends with any other code, CORRECTED when a tile is written after a CORRECTED, ROW_CHECK or COL_CHECK verdict, and LOG_OVERFLOW when an error-log entry is dropped.
+
+Queue and layer sequence
+------------------------
+
+A write to QUEUE_PUSH adds the written address to the tail of the queue. The address must be a multiple of 64. A push into a queue that holds 16 addresses, or of an address that is not a multiple of 64, is answered with ``apb_pslverr_o`` and changes nothing.
+
+When no layer is running, the queue is not halted and not empty, the engine removes the head address and reads the 64-byte descriptor at it. It then validates the descriptor. A descriptor that fails validation ends the layer with code REJECTED at once, without any further memory access. A valid descriptor runs its layer to the end. A layer's first read of weights, parameters or activations is issued only after the previous layer has ended, which includes the last write response of its outputs.
+
+A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYCLES are written, the matching IRQ_STATUS bit and counter are updated, and BUSY falls. After any code other than OK the queue halts, and it stays halted until software writes CTRL.RESUME.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - OK
+     - every tile written
+   * - 1
+     - REJECTED
+     - the descriptor failed validation
+   * - 2
+     - RD_SLVERR
+     - a read response was SLVERR
+   * - 3
+     - RD_DECERR
+     - a read response was DECERR
+   * - 4
+     - WR_SLVERR
+     - a write response was SLVERR
+   * - 5
+     - WR_DECERR
+     - a write response was DECERR
+   * - 6
+     - ABORTED
+     - software wrote CTRL.ABORT
+   * - 7
+     - UNCORRECTABLE
+     - a tile failed its checks twice
+
+For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error of a layer is recorded. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
+
+CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes every address from the queue and does not affect a running layer. CTRL.RESUME clears HALTED. CTRL.FAULT_CLR sets ``fault_o`` low. Several bits may be written at once, and each takes effect.
+
+Clean abort
+~~~~~~~~~~~
+
+A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
+
+Layer descriptor
+----------------
+
+A descriptor is 16 little-endian 32-bit words at a 64-byte aligned address. Words 12 to 15 and the bits not listed are reserved and ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - LAYER_ID
+     - copied to LAYER_STATUS and the error log
+   * - 0
+     - 17:16
+     - KSIZE
+     - kernel size R: 0 is 1×1, 1 is 3×3, 2 is 5×5, 3 is 7×7
+   * - 0
+     - 18
+     - STRIDE2
+     - stride s is 2 when set, else 1
+   * - 0
+     - 22:20
+     - PAD_TOP
+     - rows of zero padding above the input
+   * - 0
+     - 26:24
+     - PAD_LEFT
+     - columns of zero padding left of the input
+   * - 0
+     - 28
+     - RELU
+     - negative requantized outputs become 0
+   * - 0
+     - 29
+     - RAW
+     - write INT32 accumulators instead of INT8 outputs
+   * - 1
+     - 12:0
+     - C
+     - input channels
+   * - 1
+     - 28:16
+     - K
+     - output channels
+   * - 2
+     - 9:0, 25:16
+     - H_IN, W_IN
+     - input height (bits 9:0) and width (bits 25:16)
+   * - 3
+     - 9:0, 25:16
+     - H_OUT, W_OUT
+     - output height and width
+   * - 4
+     - 31:0
+     - IN_BASE
+     - input tensor address
+   * - 5
+     - 31:0
+     - IN_PLANE
+     - input plane stride
+   * - 6
+     - 31:0
+     - IN_ROW
+     - input row stride
+   * - 7
+     - 31:0
+     - WGT_BASE
+     - weight blob address
+   * - 8
+     - 31:0
+     - PARAM_BASE
+     - parameter table address
+   * - 9
+     - 31:0
+     - OUT_BASE
+     - output tensor address
+   * - 10
+     - 31:0
+     - OUT_PLANE
+     - output plane stride
+   * - 11
+     - 31:0
+     - OUT_ROW
+     - output row stride
+
+Validation
+~~~~~~~~~~
+
+With ``CG = ceil(C/N)``, ``KG = ceil(K/N)`` and ``P = CG · R²``, a descriptor is valid when all of the following hold. Otherwise the layer ends with code REJECTED.
+
+* 1 ≤ C ≤ 2048, 1 ≤ K ≤ 2048 and P ≤ 64.
+* 1 ≤ H_IN, W_IN, H_OUT, W_OUT ≤ 512.
+* ``CG · H_IN · W_IN`` ≤ 8192 (N = 32) or 2048 (N = 8), the scratchpad size in words.
+* PAD_TOP ≤ R − 1 and PAD_LEFT ≤ R − 1.
+* IN_BASE, IN_PLANE, IN_ROW, WGT_BASE, PARAM_BASE, OUT_BASE, OUT_PLANE and OUT_ROW are multiples of N.
+
+Memory layouts
+--------------
+
+A word is N bytes, one AXI beat. Tensors are channel-blocked: a word holds N channels of one pixel, and a tensor is a set of planes of N channels, each a set of rows of words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data
+     - Address of one element
+   * - input, channel c at (y, x)
+     - ``IN_BASE + (c div N)·IN_PLANE + y·IN_ROW + x·N + (c mod N)``
+   * - weight w[ky][kx][c][k]
+     - ``WGT_BASE + ((g·P + j)·N + (c mod N))·N + (k mod N)`` with ``g = k div N`` and ``j = (ky·R + kx)·CG + (c div N)``
+   * - bias of output channel k
+     - ``PARAM_BASE + 9N·g + 4·(k mod N)``, INT32
+   * - multiplier of k
+     - ``PARAM_BASE + 9N·g + 4N + 4·(k mod N)``, INT32
+   * - shift of k
+     - ``PARAM_BASE + 9N·g + 8N + (k mod N)``, bits 5:0, 0 to 63
+   * - INT8 output, channel k at (oy, ox)
+     - ``OUT_BASE + g·OUT_PLANE + oy·OUT_ROW + ox·N + (k mod N)``
+   * - INT32 output (RAW), channel k at (oy, ox)
+     - ``OUT_BASE + g·OUT_PLANE + oy·OUT_ROW + ox·4N + 4·(k mod N)``, little-endian
+
+Input bytes of channels at or above C and weights of rows at or above C are never used, so they may hold any value. Output bytes of channels at or above K are never written: their write strobes are low. Weights of output channels at or above K may hold any value. The parameter table is read only for INT8 layers.
+
+Computation
+-----------
+
+For every output channel k < K and output pixel (oy, ox) the accumulator is
+
+``A[k][oy][ox] = Σ w[ky][kx][c][k] · in[c][oy·s + ky − PAD_TOP][ox·s + kx − PAD_LEFT]``
+
+over ky, kx < R and c < C, where weights and inputs are signed INT8 and an input outside the H_IN × W_IN plane is 0. The sum is exact in INT32 within the limits above.
+
+In RAW mode the output is A. Otherwise, with the channel's bias b, multiplier m and shift sh, the output is computed exactly, without intermediate overflow:
+
+#. ``t = A + b`` taken modulo 2^32 as a signed 32-bit value,
+#. ``u = t · m`` as a signed 64-bit product,
+#. ``v = u`` when sh is 0, else ``v = floor((u + 2^(sh−1)) / 2^sh)``, which rounds half up,
+#. ``v = max(v, 0)`` when RELU is set,
+#. the output is v saturated to the range −128 to 127.
+
+Tiles and checks
+----------------
+
+The output of a layer is split into k-groups of N channels (group g holds channels g·N to g·N + N − 1) and into tiles of 8N output pixels in raster order (pixel index ``oy·W_OUT + ox``). Tile t of k-group g holds pixels t·8N up to the last pixel, at most 8N of them, and its tile index in the layer is ``g·T + t`` with ``T = ceil(H_OUT·W_OUT / 8N)``. Channels at or above K inside the last k-group are computed and checked like the others but not written.
+
+Every tile is checked before any of its output reaches the AXI write channel. With A[k][p] the tile's accumulators for lane k (channel g·N + k) and tile pixel p, taken modulo 2^32, the engine forms a row syndrome for every lane k
+
+``row[k] = Σp A[k][p] − Σp Σr Σ w[r][k]·a[r][p]`` (the second term computed independently of the array from the weights and the sums of the inputs)
+
+and a column syndrome for every pixel p of the tile
+
+``col[p] = Σk A[k][p] − Σk Σr w[r][k]·a[r][p]`` (the second term computed by a checksum column whose weights are the sums of each weight row).
+
+In a fault-free tile every syndrome is zero. The engine keeps two copies of the syndromes, and three further checks watch the weights, the activations inside the array and the sideband that places each value in its accumulator. The verdict of a tile is one of these kinds, in this order of precedence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Condition
+     - Action
+   * - 5
+     - CHECKER
+     - the syndrome copies differ or a further check failed
+     - retry
+   * - 0
+     - CLEAN
+     - every syndrome is zero
+     - write
+   * - 1
+     - CORRECTED
+     - one nonzero row syndrome (lane k) and one nonzero column syndrome (pixel p) with the same value e
+     - A[k][p] − e is written in place of A[k][p], then the tile is written
+   * - 2
+     - ROW_CHECK
+     - one nonzero row syndrome and no nonzero column syndrome
+     - write unchanged
+   * - 3
+     - COL_CHECK
+     - no nonzero row syndrome and one nonzero column syndrome
+     - write unchanged
+   * - 4
+     - UNCORR
+     - any other pattern
+     - retry
+
+A retry computes the tile again from the same weights and inputs. The verdict of the second attempt is handled like the first, except that a second CHECKER or UNCORR verdict ends the layer with code UNCORRECTABLE: ``fault_o`` rises, the tile is never written, and the layer ends through the clean abort. Two corrupted values in one tile always give at least two nonzero syndromes in one direction, so they are never corrected.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 entries. An entry is appended for every verdict other than CLEAN and for every verdict of a second attempt, CLEAN included, in the order of the verdicts and before the layer's end is reported. An entry that arrives while the log holds 16 entries is dropped and counted in CNT_LOG_DROPPED, and IRQ_STATUS.LOG_OVERFLOW is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - LOG_ENTRY0
+     - 15:0
+     - layer ID
+   * - LOG_ENTRY0
+     - 28:16
+     - channel, g·N + lane
+   * - LOG_ENTRY1
+     - 19:0
+     - tile index in the layer
+   * - LOG_ENTRY1
+     - 27
+     - set for a verdict of the second attempt
+   * - LOG_ENTRY1
+     - 30:28
+     - verdict kind
+   * - LOG_ENTRY2
+     - 17:0
+     - pixel index in the output plane, t·8N + p
+   * - LOG_ENTRY3
+     - 31:0
+     - syndrome
+
+The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - push while the queue holds 16 addresses, including a cycle in which the engine removes the head
+     - PSLVERR, not queued
+   * - W1C of an IRQ_STATUS bit in the cycle an event sets it
+     - the bit stays set
+   * - CTRL.ABORT while no layer runs, or while a layer is already aborting
+     - ignored
+   * - CTRL.ABORT in the cycle a layer ends, or later
+     - ignored, the layer keeps its code
+   * - CTRL.ABORT before a layer ends, with all its work done
+     - the layer ends with code ABORTED, and every tile is written
+   * - CTRL.FLUSH in the cycle the engine removes the head
+     - the removed address runs, the rest are removed
+   * - CTRL.RESUME while not halted
+     - ignored
+   * - CTRL.FAULT_CLR in the cycle a layer ends UNCORRECTABLE
+     - ``fault_o`` stays high
+   * - LOG_POP of an empty log
+     - ignored, no error
+   * - an entry arrives while the log holds 16 entries and LOG_POP is written in the same cycle
+     - the oldest entry is removed and the new entry is dropped
+   * - an entry arrives at an empty log
+     - LOG_ENTRY0 to LOG_ENTRY3 show it from the next cycle
+
+AXI master
+----------
+
+Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for a few cycles of local conflicts. A write address is issued only when all of its burst's data is ready, so WVALID follows AWVALID without waiting on the engine. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
+
+Utilization
+-----------
+
+MAC utilization of a layer is ``H_OUT · W_OUT · K · C · R² / (N² · LAYER_CYCLES)``.

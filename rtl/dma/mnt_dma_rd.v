@@ -1,0 +1,351 @@
+module mnt_dma_rd #(
+    parameter integer N = 32
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    input wire abort_i,
+
+    input  wire [   3:0] req_valid_i,
+    output wire [   3:0] req_ready_o,
+    input  wire [4*32-1:0] req_addr_i,
+    input  wire [ 4*4-1:0] req_len_i,
+
+    output wire [ 3:0] axi_arid_o,
+    output wire [31:0] axi_araddr_o,
+    output wire [ 7:0] axi_arlen_o,
+    output wire [ 2:0] axi_arsize_o,
+    output wire [ 1:0] axi_arburst_o,
+    output wire        axi_arvalid_o,
+    input  wire        axi_arready_i,
+    input  wire [ 3:0] axi_rid_i,
+    input  wire [8*N-1:0] axi_rdata_i,
+    input  wire [ 1:0] axi_rresp_i,
+    input  wire        axi_rlast_i,
+    input  wire        axi_rvalid_i,
+    output wire        axi_rready_o,
+
+    output wire [    3:0] rd_valid_o,
+    output wire [8*N-1:0] rd_data_o,
+    output wire           rd_last_o,
+    output wire           rd_err_o,
+
+    output wire        err_valid_o,
+    output wire        err_decerr_o,
+    output wire [ 1:0] err_client_o,
+    output wire [31:0] err_addr_o,
+
+    output wire [3:0] out_cnt_o,
+    output wire       idle_o
+);
+
+`include "mnt_params.vh"
+
+  localparam integer CLIENTS = 4;
+  localparam integer CLIENT_IDX_W = 2;
+  localparam integer LEN_W = 4;
+  localparam integer PAGE_SHIFT = 12;
+  localparam integer PAGE_W = PAGE_SHIFT - BEAT_SHIFT;
+  localparam integer PAGE_NUM_W = ADDR_W - PAGE_SHIFT;
+  localparam integer TAGS = DMA_RD_OUT_MAX;
+  localparam integer TAG_W = $clog2(TAGS);
+  localparam integer CNT_W = $clog2(DMA_RD_OUT_MAX + 1);
+  localparam integer FIFO_PTR_W = TAG_W + 1;
+  localparam integer FIFO_ENTRY_W = TAG_W + 1;
+  localparam [1:0] BURST_INCR = 2'b01;
+
+  integer i;
+
+  // client holding registers
+  reg [CLIENTS-1:0] hold_valid_q;
+  reg [ADDR_W-1:0] hold_addr_q[0:CLIENTS-1];
+  reg [LEN_W-1:0] hold_len_q[0:CLIENTS-1];
+  reg [CLIENT_IDX_W-1:0] rr_q;
+
+  // second half of a request split at 4 KiB
+  reg split_valid_q;
+  reg [CLIENT_IDX_W-1:0] split_client_q;
+  reg [PAGE_NUM_W-1:0] split_page_q;
+  reg [LEN_W-1:0] split_len_q;
+
+  // address channel register and skid
+  reg ar_valid_q;
+  reg [CLIENT_IDX_W-1:0] ar_client_q;
+  reg [ADDR_W-1:0] ar_addr_q;
+  reg [LEN_W-1:0] ar_len_q;
+  reg skid_valid_q;
+  reg [CLIENT_IDX_W-1:0] skid_client_q;
+  reg [ADDR_W-1:0] skid_addr_q;
+  reg [LEN_W-1:0] skid_len_q;
+
+  // outstanding bursts
+  reg [CNT_W-1:0] out_cnt_q;
+  reg [TAGS-1:0] tag_busy_q;
+  reg [ADDR_W-1:0] tag_addr_q[0:TAGS-1];
+
+  // per-client burst order, entry is {final, tag}
+  reg [FIFO_ENTRY_W-1:0] order_q[0:CLIENTS*TAGS-1];
+  reg [FIFO_PTR_W-1:0] order_wr_q[0:CLIENTS-1];
+  reg [FIFO_PTR_W-1:0] order_rd_q[0:CLIENTS-1];
+
+  // read data stage
+  reg rready_q;
+  reg rvalid_s1;
+  reg [AXI_ID_W-1:0] rid_s1;
+  reg [WORD_W-1:0] rdata_s1;
+  reg [1:0] rresp_s1;
+  reg rlast_s1;
+
+  // round-robin pick
+  reg grant_any;
+  reg [CLIENT_IDX_W-1:0] grant_idx;
+  reg [CLIENT_IDX_W-1:0] rr_idx;
+  always @(*) begin
+    grant_any = 1'b0;
+    grant_idx = rr_q;
+    for (i = 0; i < CLIENTS; i = i + 1) begin
+      rr_idx = rr_q + i[CLIENT_IDX_W-1:0];
+      if (!grant_any && hold_valid_q[rr_idx]) begin
+        grant_any = 1'b1;
+        grant_idx = rr_idx;
+      end
+    end
+  end
+
+  // issue conditions
+  wire issue_ok = !skid_valid_q && (out_cnt_q < DMA_RD_OUT_MAX) && !abort_i;
+  wire split_go = split_valid_q && issue_ok;
+  wire grant_go = !split_valid_q && issue_ok && grant_any;
+
+  reg [CLIENTS-1:0] grant_vec;
+  always @(*) begin
+    grant_vec = {CLIENTS{1'b0}};
+    grant_vec[grant_idx] = grant_go;
+  end
+
+  // 4 KiB split of the picked request
+  wire [ADDR_W-1:0] pick_addr = hold_addr_q[grant_idx];
+  wire [LEN_W-1:0] pick_len = hold_len_q[grant_idx];
+  wire [PAGE_W-1:0] pick_beat = pick_addr[PAGE_SHIFT-1:BEAT_SHIFT];
+  wire [PAGE_W:0] pick_end = {1'b0, pick_beat} + {{(PAGE_W + 1 - LEN_W) {1'b0}}, pick_len};
+  wire pick_cross = pick_end[PAGE_W];
+  wire [LEN_W-1:0] pick_first_len = pick_cross ? ~pick_beat[LEN_W-1:0] : pick_len;
+  wire [LEN_W-1:0] pick_rest_len = pick_end[LEN_W-1:0];
+
+  // burst entering the address stage
+  wire push = split_go || grant_go;
+  wire [CLIENT_IDX_W-1:0] push_client = split_go ? split_client_q : grant_idx;
+  wire [PAGE_NUM_W-1:0] split_next_page = split_page_q + 1'b1;
+  wire [ADDR_W-1:0] push_addr = split_go ? {split_next_page, {PAGE_SHIFT{1'b0}}} :
+      {pick_addr[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+  wire [LEN_W-1:0] push_len = split_go ? split_len_q : pick_first_len;
+  wire push_final = split_go || !pick_cross;
+
+  // free tag, lowest first
+  reg [TAG_W-1:0] free_tag;
+  always @(*) begin
+    free_tag = {TAG_W{1'b0}};
+    for (i = TAGS - 1; i >= 0; i = i - 1) begin
+      if (!tag_busy_q[i]) begin
+        free_tag = i[TAG_W-1:0];
+      end
+    end
+  end
+
+  // returned beat lookup
+  wire r_client_ok = (rid_s1[AXI_ID_W-1:CLIENT_IDX_W] == {(AXI_ID_W - CLIENT_IDX_W) {1'b0}});
+  wire [CLIENT_IDX_W-1:0] r_client = rid_s1[CLIENT_IDX_W-1:0];
+  wire [FIFO_PTR_W-1:0] r_order_rd = order_rd_q[r_client];
+  wire [FIFO_ENTRY_W-1:0] r_head = order_q[{r_client, r_order_rd[TAG_W-1:0]}];
+  wire r_head_final = r_head[TAG_W];
+  wire [TAG_W-1:0] r_head_tag = r_head[TAG_W-1:0];
+  wire r_beat = rvalid_s1 && r_client_ok;
+  wire r_done = r_beat && rlast_s1;
+
+  // client requests
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= {CLIENTS{1'b0}};
+      rr_q <= {CLIENT_IDX_W{1'b0}};
+      for (i = 0; i < CLIENTS; i = i + 1) begin
+        hold_addr_q[i] <= {ADDR_W{1'b0}};
+        hold_len_q[i]  <= {LEN_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < CLIENTS; i = i + 1) begin
+        if (abort_i) begin
+          hold_valid_q[i] <= 1'b0;
+        end else if (req_valid_i[i] && req_ready_o[i]) begin
+          hold_valid_q[i] <= 1'b1;
+          hold_addr_q[i]  <= req_addr_i[i*ADDR_W+:ADDR_W];
+          hold_len_q[i]   <= req_len_i[i*LEN_W+:LEN_W];
+        end else if (grant_vec[i]) begin
+          hold_valid_q[i] <= 1'b0;
+        end
+      end
+      if (grant_go) begin
+        rr_q <= grant_idx + 1'b1;
+      end
+    end
+  end
+
+  // split state
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_valid_q  <= 1'b0;
+      split_client_q <= {CLIENT_IDX_W{1'b0}};
+      split_page_q   <= {PAGE_NUM_W{1'b0}};
+      split_len_q    <= {LEN_W{1'b0}};
+    end else if (abort_i || split_go) begin
+      split_valid_q <= 1'b0;
+    end else if (grant_go && pick_cross) begin
+      split_valid_q  <= 1'b1;
+      split_client_q <= grant_idx;
+      split_page_q   <= pick_addr[ADDR_W-1:PAGE_SHIFT];
+      split_len_q    <= pick_rest_len;
+    end
+  end
+
+  // address channel
+  wire ar_free = !ar_valid_q || axi_arready_i;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q    <= 1'b0;
+      ar_client_q   <= {CLIENT_IDX_W{1'b0}};
+      ar_addr_q     <= {ADDR_W{1'b0}};
+      ar_len_q      <= {LEN_W{1'b0}};
+      skid_valid_q  <= 1'b0;
+      skid_client_q <= {CLIENT_IDX_W{1'b0}};
+      skid_addr_q   <= {ADDR_W{1'b0}};
+      skid_len_q    <= {LEN_W{1'b0}};
+    end else begin
+      if (ar_free) begin
+        if (skid_valid_q) begin
+          ar_valid_q   <= 1'b1;
+          ar_client_q  <= skid_client_q;
+          ar_addr_q    <= skid_addr_q;
+          ar_len_q     <= skid_len_q;
+          skid_valid_q <= 1'b0;
+        end else if (push) begin
+          ar_valid_q  <= 1'b1;
+          ar_client_q <= push_client;
+          ar_addr_q   <= push_addr;
+          ar_len_q    <= push_len;
+        end else begin
+          ar_valid_q <= 1'b0;
+        end
+      end else if (push) begin
+        skid_valid_q  <= 1'b1;
+        skid_client_q <= push_client;
+        skid_addr_q   <= push_addr;
+        skid_len_q    <= push_len;
+      end
+    end
+  end
+
+  // tags and outstanding count
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_cnt_q  <= {CNT_W{1'b0}};
+      tag_busy_q <= {TAGS{1'b0}};
+    end else begin
+      case ({
+        push, r_done
+      })
+        2'b10:   out_cnt_q <= out_cnt_q + 1'b1;
+        2'b01:   out_cnt_q <= out_cnt_q - 1'b1;
+        default: out_cnt_q <= out_cnt_q;
+      endcase
+      for (i = 0; i < TAGS; i = i + 1) begin
+        if (push && (free_tag == i)) begin
+          tag_busy_q[i] <= 1'b1;
+        end else if (r_done && (r_head_tag == i)) begin
+          tag_busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // burst start addresses, read only while their tag is busy
+  always @(posedge clk_i) begin
+    if (push) begin
+      tag_addr_q[free_tag] <= push_addr;
+    end
+  end
+
+  // burst order per client
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (i = 0; i < CLIENTS; i = i + 1) begin
+        order_wr_q[i] <= {FIFO_PTR_W{1'b0}};
+        order_rd_q[i] <= {FIFO_PTR_W{1'b0}};
+      end
+      for (i = 0; i < CLIENTS * TAGS; i = i + 1) begin
+        order_q[i] <= {FIFO_ENTRY_W{1'b0}};
+      end
+    end else begin
+      if (push) begin
+        order_q[{push_client, order_wr_q[push_client][TAG_W-1:0]}] <= {push_final, free_tag};
+        order_wr_q[push_client] <= order_wr_q[push_client] + 1'b1;
+      end
+      if (r_done) begin
+        order_rd_q[r_client] <= r_order_rd + 1'b1;
+      end
+    end
+  end
+
+  // read data stage, rready rises once out of reset
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q  <= 1'b0;
+      rvalid_s1 <= 1'b0;
+      rid_s1    <= {AXI_ID_W{1'b0}};
+      rresp_s1  <= 2'b00;
+      rlast_s1  <= 1'b0;
+    end else begin
+      rready_q  <= 1'b1;
+      rvalid_s1 <= axi_rvalid_i && rready_q;
+      if (axi_rvalid_i && rready_q) begin
+        rid_s1   <= axi_rid_i;
+        rresp_s1 <= axi_rresp_i;
+        rlast_s1 <= axi_rlast_i;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (axi_rvalid_i && rready_q) begin
+      rdata_s1 <= axi_rdata_i;
+    end
+  end
+
+  // client ports
+  genvar c;
+  generate
+    for (c = 0; c < CLIENTS; c = c + 1) begin : g_client
+      assign req_ready_o[c] = abort_i || !hold_valid_q[c] || grant_vec[c];
+      assign rd_valid_o[c]  = r_beat && (r_client == c);
+    end
+  endgenerate
+
+  assign rd_data_o = rdata_s1;
+  assign rd_last_o = rlast_s1 && r_head_final;
+  assign rd_err_o = rresp_s1[1];
+
+  assign err_valid_o = r_beat && rresp_s1[1];
+  assign err_decerr_o = rresp_s1[0];
+  assign err_client_o = r_client;
+  assign err_addr_o = tag_addr_q[r_head_tag];
+
+  assign axi_arid_o = {{(AXI_ID_W - CLIENT_IDX_W) {1'b0}}, ar_client_q};
+  assign axi_araddr_o = ar_addr_q;
+  assign axi_arlen_o = {4'b0000, ar_len_q};
+  assign axi_arsize_o = BEAT_SHIFT[2:0];
+  assign axi_arburst_o = BURST_INCR;
+  assign axi_arvalid_o = ar_valid_q;
+  assign axi_rready_o = rready_q;
+
+  assign out_cnt_o = out_cnt_q;
+  assign idle_o = !(|hold_valid_q) && !split_valid_q && !ar_valid_q && !skid_valid_q &&
+      (out_cnt_q == {CNT_W{1'b0}}) && !rvalid_s1;
+
+endmodule
