@@ -1,0 +1,18 @@
+# tool commands used by the Makefile
+
+# simulator
+SIM := poppy sim
+SIM_LINT := poppy sim --lint-only
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module mnt_top
+
+# elaboration check: no latch, loop, undriven or multiply driven net
+ELAB := gatesyn lint --rules chip --no-latches
+
+# synthesis and counting
+SYNTH := gatesyn
+SYNTH_COUNTS := gatesyn counts
+SYNTH_SCRIPT := tools/synth.tcl
+
+# router and equivalence
+ROUTER_EXE := /usr/local/bin/laypnr
+EQUIV := eqcheck
