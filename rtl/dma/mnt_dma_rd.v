@@ -7,7 +7,10 @@ module mnt_dma_rd #(
 
     input  wire [   3:0] req_valid_i,
     output wire [   3:0] req_ready_o,
+    // addresses are beat aligned, their low bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [4*32-1:0] req_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 4*4-1:0] req_len_i,
 
     output wire [ 3:0] axi_arid_o,
@@ -34,11 +37,13 @@ module mnt_dma_rd #(
     output wire [ 1:0] err_client_o,
     output wire [31:0] err_addr_o,
 
-    output wire [3:0] out_cnt_o,
     output wire       idle_o
 );
 
+  // shared sizes, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
 `include "mnt_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CLIENTS = 4;
   localparam integer CLIENT_IDX_W = 2;
@@ -46,6 +51,7 @@ module mnt_dma_rd #(
   localparam integer PAGE_SHIFT = 12;
   localparam integer PAGE_W = PAGE_SHIFT - BEAT_SHIFT;
   localparam integer PAGE_NUM_W = ADDR_W - PAGE_SHIFT;
+  localparam integer BEAT_ADDR_W = ADDR_W - BEAT_SHIFT;
   localparam integer TAGS = DMA_RD_OUT_MAX;
   localparam integer TAG_W = $clog2(TAGS);
   localparam integer CNT_W = $clog2(DMA_RD_OUT_MAX + 1);
@@ -57,7 +63,7 @@ module mnt_dma_rd #(
 
   // client holding registers
   reg [CLIENTS-1:0] hold_valid_q;
-  reg [ADDR_W-1:0] hold_addr_q[0:CLIENTS-1];
+  reg [BEAT_ADDR_W-1:0] hold_addr_q[0:CLIENTS-1];
   reg [LEN_W-1:0] hold_len_q[0:CLIENTS-1];
   reg [CLIENT_IDX_W-1:0] rr_q;
 
@@ -112,7 +118,7 @@ module mnt_dma_rd #(
   end
 
   // issue conditions
-  wire issue_ok = !skid_valid_q && (out_cnt_q < DMA_RD_OUT_MAX) && !abort_i;
+  wire issue_ok = !skid_valid_q && (out_cnt_q < DMA_RD_OUT_MAX[CNT_W-1:0]) && !abort_i;
   wire split_go = split_valid_q && issue_ok;
   wire grant_go = !split_valid_q && issue_ok && grant_any;
 
@@ -123,9 +129,9 @@ module mnt_dma_rd #(
   end
 
   // 4 KiB split of the picked request
-  wire [ADDR_W-1:0] pick_addr = hold_addr_q[grant_idx];
+  wire [BEAT_ADDR_W-1:0] pick_addr = hold_addr_q[grant_idx];
   wire [LEN_W-1:0] pick_len = hold_len_q[grant_idx];
-  wire [PAGE_W-1:0] pick_beat = pick_addr[PAGE_SHIFT-1:BEAT_SHIFT];
+  wire [PAGE_W-1:0] pick_beat = pick_addr[PAGE_W-1:0];
   wire [PAGE_W:0] pick_end = {1'b0, pick_beat} + {{(PAGE_W + 1 - LEN_W) {1'b0}}, pick_len};
   wire pick_cross = pick_end[PAGE_W];
   wire [LEN_W-1:0] pick_first_len = pick_cross ? ~pick_beat[LEN_W-1:0] : pick_len;
@@ -136,7 +142,7 @@ module mnt_dma_rd #(
   wire [CLIENT_IDX_W-1:0] push_client = split_go ? split_client_q : grant_idx;
   wire [PAGE_NUM_W-1:0] split_next_page = split_page_q + 1'b1;
   wire [ADDR_W-1:0] push_addr = split_go ? {split_next_page, {PAGE_SHIFT{1'b0}}} :
-      {pick_addr[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+      {pick_addr, {BEAT_SHIFT{1'b0}}};
   wire [LEN_W-1:0] push_len = split_go ? split_len_q : pick_first_len;
   wire push_final = split_go || !pick_cross;
 
@@ -167,7 +173,7 @@ module mnt_dma_rd #(
       hold_valid_q <= {CLIENTS{1'b0}};
       rr_q <= {CLIENT_IDX_W{1'b0}};
       for (i = 0; i < CLIENTS; i = i + 1) begin
-        hold_addr_q[i] <= {ADDR_W{1'b0}};
+        hold_addr_q[i] <= {BEAT_ADDR_W{1'b0}};
         hold_len_q[i]  <= {LEN_W{1'b0}};
       end
     end else begin
@@ -176,7 +182,7 @@ module mnt_dma_rd #(
           hold_valid_q[i] <= 1'b0;
         end else if (req_valid_i[i] && req_ready_o[i]) begin
           hold_valid_q[i] <= 1'b1;
-          hold_addr_q[i]  <= req_addr_i[i*ADDR_W+:ADDR_W];
+          hold_addr_q[i]  <= req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
           hold_len_q[i]   <= req_len_i[i*LEN_W+:LEN_W];
         end else if (grant_vec[i]) begin
           hold_valid_q[i] <= 1'b0;
@@ -200,7 +206,7 @@ module mnt_dma_rd #(
     end else if (grant_go && pick_cross) begin
       split_valid_q  <= 1'b1;
       split_client_q <= grant_idx;
-      split_page_q   <= pick_addr[ADDR_W-1:PAGE_SHIFT];
+      split_page_q   <= pick_addr[BEAT_ADDR_W-1:PAGE_W];
       split_len_q    <= pick_rest_len;
     end
   end
@@ -256,9 +262,9 @@ module mnt_dma_rd #(
         default: out_cnt_q <= out_cnt_q;
       endcase
       for (i = 0; i < TAGS; i = i + 1) begin
-        if (push && (free_tag == i)) begin
+        if (push && (free_tag == i[TAG_W-1:0])) begin
           tag_busy_q[i] <= 1'b1;
-        end else if (r_done && (r_head_tag == i)) begin
+        end else if (r_done && (r_head_tag == i[TAG_W-1:0])) begin
           tag_busy_q[i] <= 1'b0;
         end
       end
@@ -344,7 +350,6 @@ module mnt_dma_rd #(
   assign axi_arvalid_o = ar_valid_q;
   assign axi_rready_o = rready_q;
 
-  assign out_cnt_o = out_cnt_q;
   assign idle_o = !(|hold_valid_q) && !split_valid_q && !ar_valid_q && !skid_valid_q &&
       (out_cnt_q == {CNT_W{1'b0}}) && !rvalid_s1;
 

@@ -1,0 +1,46 @@
+include tools/tools.mk
+
+BUILD := build
+SIZES := 8 32
+RTL_F := rtl/mnt_top.f
+CHK_F := rtl/mnt_chk.f
+JOBS ?= $(shell nproc)
+ONLY ?= .
+
+export MNT_SIM := $(SIM)
+export MNT_SIM_RANDOM := $(call SIM_RANDOM_STATE,SEED)
+
+.PHONY: ci lint lint-verilator lint-slang test elab mutants synth model clean
+
+ci: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for size in $(SIZES); do \
+	  echo "verilator lint N=$$size"; \
+	  verilator --lint-only -Wall -Irtl/include -GN=$$size --top-module mnt_top -f $(RTL_F) || exit 1; \
+	  verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Irtl/include -GN=$$size \
+	    --top-module mnt_top -f $(RTL_F) -f $(CHK_F) || exit 1; \
+	done
+
+lint-slang:
+	@for size in $(SIZES); do \
+	  echo "slang N=$$size"; \
+	  slang --quiet -Irtl/include -G N=$$size --top mnt_top -f $(RTL_F) -f $(CHK_F) || exit 1; \
+	done
+
+test:
+	python3 dv/regress.py --list dv/tests/regress.list --build $(BUILD)/regress --jobs $(JOBS) --only '$(ONLY)'
+
+elab:
+	@for size in $(SIZES); do \
+	  echo "elaboration N=$$size"; \
+	  $(ELAB) --top mnt_top -G N=$$size -I rtl/include -f $(RTL_F) || exit 1; \
+	done
+
+mutants:
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)
