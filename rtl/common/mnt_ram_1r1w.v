@@ -11,9 +11,9 @@ module mnt_ram_1r1w #(
     output wire [        WIDTH-1:0] rdata_o
 );
 
+`ifdef MNT_MACROS
   localparam integer ADDR_W = $clog2(DEPTH);
 
-`ifdef MNT_MACROS
   generate
     if (WIDTH == 32 && DEPTH == 256) begin : g_macro_128x64
       // two words share a macro row, the write mask picks the half

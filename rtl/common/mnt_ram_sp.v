@@ -10,9 +10,9 @@ module mnt_ram_sp #(
     output wire [        WIDTH-1:0] rdata_o
 );
 
+`ifdef MNT_MACROS
   localparam integer ADDR_W = $clog2(DEPTH);
 
-`ifdef MNT_MACROS
   generate
     if (WIDTH == 256 && DEPTH % 256 == 0) begin : g_macro_256x256
       localparam integer PARTS = DEPTH / 256;

@@ -4,7 +4,10 @@ module mnt_rst_sync (
     output wire rst_no
 );
 
+  // the flops take the asynchronous reset and shift a one in, which is the synchronizer
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

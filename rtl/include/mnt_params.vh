@@ -1,4 +1,6 @@
 // derived sizes, included inside a module that has parameter N
+// every module includes the whole set and uses a few of them
+/* verilator lint_off UNUSEDPARAM */
 
 // array and tile
 localparam integer LOG_N = $clog2(N);
@@ -74,3 +76,4 @@ localparam integer VERDICT_MAX_LAT = 48;
 localparam integer DESC_BYTES = 64;
 localparam integer DESC_BEATS = DESC_BYTES / BEAT_BYTES;
 localparam integer PARAM_BEATS = 9;
+/* verilator lint_on UNUSEDPARAM */

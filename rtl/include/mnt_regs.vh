@@ -1,4 +1,6 @@
 // register map, descriptor format and codes shared by rtl and testbench
+// every module includes the whole set and uses a few of them
+/* verilator lint_off UNUSEDPARAM */
 
 // register offsets
 localparam [11:0] REG_ID = 12'h000;
@@ -124,3 +126,4 @@ localparam [1:0] KSIZE_1 = 2'd0;
 localparam [1:0] KSIZE_3 = 2'd1;
 localparam [1:0] KSIZE_5 = 2'd2;
 localparam [1:0] KSIZE_7 = 2'd3;
+/* verilator lint_on UNUSEDPARAM */

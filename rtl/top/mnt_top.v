@@ -53,7 +53,6 @@ module mnt_top #(
   wire rst_n;
 
   // layer configuration
-  wire [15:0] cmd_cfg_layer;
   wire [2:0] cmd_cfg_r;
   wire cmd_cfg_stride2;
   wire [2:0] cmd_cfg_pad_top;
@@ -63,9 +62,7 @@ module mnt_top #(
   wire [CH_W-1:0] cmd_cfg_c;
   wire [CH_W-1:0] cmd_cfg_k;
   wire [CG_W-1:0] cmd_cfg_cg;
-  wire [KG_W-1:0] cmd_cfg_kg;
   wire [PASS_W-1:0] cmd_cfg_passes;
-  wire [TILE_IDX_W-1:0] cmd_cfg_tiles;
   wire [DIM_W-1:0] cmd_cfg_h_in;
   wire [DIM_W-1:0] cmd_cfg_w_in;
   wire [DIM_W-1:0] cmd_cfg_h_out;
@@ -272,7 +269,6 @@ module mnt_top #(
       .apb_pslverr_o           (apb_pslverr_o),
       .irq_o                   (irq_o),
       .fault_o                 (fault_o),
-      .cmd_cfg_layer_o         (cmd_cfg_layer),
       .cmd_cfg_r_o             (cmd_cfg_r),
       .cmd_cfg_stride2_o       (cmd_cfg_stride2),
       .cmd_cfg_pad_top_o       (cmd_cfg_pad_top),
@@ -282,9 +278,7 @@ module mnt_top #(
       .cmd_cfg_c_o             (cmd_cfg_c),
       .cmd_cfg_k_o             (cmd_cfg_k),
       .cmd_cfg_cg_o            (cmd_cfg_cg),
-      .cmd_cfg_kg_o            (cmd_cfg_kg),
       .cmd_cfg_passes_o        (cmd_cfg_passes),
-      .cmd_cfg_tiles_o         (cmd_cfg_tiles),
       .cmd_cfg_h_in_o          (cmd_cfg_h_in),
       .cmd_cfg_w_in_o          (cmd_cfg_w_in),
       .cmd_cfg_h_out_o         (cmd_cfg_h_out),
