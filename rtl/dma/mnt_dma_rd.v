@@ -13,19 +13,19 @@ module mnt_dma_rd #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 4*4-1:0] req_len_i,
 
-    output wire [ 3:0] axi_arid_o,
-    output wire [31:0] axi_araddr_o,
-    output wire [ 7:0] axi_arlen_o,
-    output wire [ 2:0] axi_arsize_o,
-    output wire [ 1:0] axi_arburst_o,
-    output wire        axi_arvalid_o,
-    input  wire        axi_arready_i,
-    input  wire [ 3:0] axi_rid_i,
+    output wire [    3:0] axi_arid_o,
+    output wire [   31:0] axi_araddr_o,
+    output wire [    7:0] axi_arlen_o,
+    output wire [    2:0] axi_arsize_o,
+    output wire [    1:0] axi_arburst_o,
+    output wire           axi_arvalid_o,
+    input  wire           axi_arready_i,
+    input  wire [    3:0] axi_rid_i,
     input  wire [8*N-1:0] axi_rdata_i,
-    input  wire [ 1:0] axi_rresp_i,
-    input  wire        axi_rlast_i,
-    input  wire        axi_rvalid_i,
-    output wire        axi_rready_o,
+    input  wire [    1:0] axi_rresp_i,
+    input  wire           axi_rlast_i,
+    input  wire           axi_rvalid_i,
+    output wire           axi_rready_o,
 
     output wire [    3:0] rd_valid_o,
     output wire [8*N-1:0] rd_data_o,
@@ -37,13 +37,10 @@ module mnt_dma_rd #(
     output wire [ 1:0] err_client_o,
     output wire [31:0] err_addr_o,
 
-    output wire       idle_o
+    output wire idle_o
 );
 
-  // shared sizes, only some are used here
-  /* verilator lint_off UNUSEDPARAM */
-`include "mnt_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  `include "mnt_params.vh"
 
   localparam integer CLIENTS = 4;
   localparam integer CLIENT_IDX_W = 2;
@@ -78,10 +75,12 @@ module mnt_dma_rd #(
   reg [CLIENT_IDX_W-1:0] ar_client_q;
   reg [ADDR_W-1:0] ar_addr_q;
   reg [LEN_W-1:0] ar_len_q;
+  reg ar_final_q;
   reg skid_valid_q;
   reg [CLIENT_IDX_W-1:0] skid_client_q;
   reg [ADDR_W-1:0] skid_addr_q;
   reg [LEN_W-1:0] skid_len_q;
+  reg skid_final_q;
 
   // outstanding bursts
   reg [CNT_W-1:0] out_cnt_q;
@@ -117,8 +116,9 @@ module mnt_dma_rd #(
     end
   end
 
-  // issue conditions
-  wire issue_ok = !skid_valid_q && (out_cnt_q < DMA_RD_OUT_MAX[CNT_W-1:0]) && !abort_i;
+  // issue conditions, a burst in the address register counts as outstanding
+  wire [CNT_W-1:0] booked = out_cnt_q + {{(CNT_W - 1) {1'b0}}, ar_valid_q};
+  wire issue_ok = !skid_valid_q && (booked < DMA_RD_OUT_MAX[CNT_W-1:0]) && !abort_i;
   wire split_go = split_valid_q && issue_ok;
   wire grant_go = !split_valid_q && issue_ok && grant_any;
 
@@ -156,6 +156,9 @@ module mnt_dma_rd #(
       end
     end
   end
+
+  // bursts are booked when the address is taken
+  wire ar_hs = ar_valid_q && axi_arready_i;
 
   // returned beat lookup
   wire r_client_ok = (rid_s1[AXI_ID_W-1:CLIENT_IDX_W] == {(AXI_ID_W - CLIENT_IDX_W) {1'b0}});
@@ -211,7 +214,7 @@ module mnt_dma_rd #(
     end
   end
 
-  // address channel
+  // address channel, a burst still in the skid under abort was never presented and is dropped
   wire ar_free = !ar_valid_q || axi_arready_i;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,23 +222,27 @@ module mnt_dma_rd #(
       ar_client_q   <= {CLIENT_IDX_W{1'b0}};
       ar_addr_q     <= {ADDR_W{1'b0}};
       ar_len_q      <= {LEN_W{1'b0}};
+      ar_final_q    <= 1'b0;
       skid_valid_q  <= 1'b0;
       skid_client_q <= {CLIENT_IDX_W{1'b0}};
       skid_addr_q   <= {ADDR_W{1'b0}};
       skid_len_q    <= {LEN_W{1'b0}};
+      skid_final_q  <= 1'b0;
     end else begin
       if (ar_free) begin
-        if (skid_valid_q) begin
+        if (skid_valid_q && !abort_i) begin
           ar_valid_q   <= 1'b1;
           ar_client_q  <= skid_client_q;
           ar_addr_q    <= skid_addr_q;
           ar_len_q     <= skid_len_q;
+          ar_final_q   <= skid_final_q;
           skid_valid_q <= 1'b0;
         end else if (push) begin
           ar_valid_q  <= 1'b1;
           ar_client_q <= push_client;
           ar_addr_q   <= push_addr;
           ar_len_q    <= push_len;
+          ar_final_q  <= push_final;
         end else begin
           ar_valid_q <= 1'b0;
         end
@@ -244,6 +251,10 @@ module mnt_dma_rd #(
         skid_client_q <= push_client;
         skid_addr_q   <= push_addr;
         skid_len_q    <= push_len;
+        skid_final_q  <= push_final;
+      end
+      if (abort_i) begin
+        skid_valid_q <= 1'b0;
       end
     end
   end
@@ -255,14 +266,14 @@ module mnt_dma_rd #(
       tag_busy_q <= {TAGS{1'b0}};
     end else begin
       case ({
-        push, r_done
+        ar_hs, r_done
       })
         2'b10:   out_cnt_q <= out_cnt_q + 1'b1;
         2'b01:   out_cnt_q <= out_cnt_q - 1'b1;
         default: out_cnt_q <= out_cnt_q;
       endcase
       for (i = 0; i < TAGS; i = i + 1) begin
-        if (push && (free_tag == i[TAG_W-1:0])) begin
+        if (ar_hs && (free_tag == i[TAG_W-1:0])) begin
           tag_busy_q[i] <= 1'b1;
         end else if (r_done && (r_head_tag == i[TAG_W-1:0])) begin
           tag_busy_q[i] <= 1'b0;
@@ -273,8 +284,8 @@ module mnt_dma_rd #(
 
   // burst start addresses, read only while their tag is busy
   always @(posedge clk_i) begin
-    if (push) begin
-      tag_addr_q[free_tag] <= push_addr;
+    if (ar_hs) begin
+      tag_addr_q[free_tag] <= ar_addr_q;
     end
   end
 
@@ -289,9 +300,9 @@ module mnt_dma_rd #(
         order_q[i] <= {FIFO_ENTRY_W{1'b0}};
       end
     end else begin
-      if (push) begin
-        order_q[{push_client, order_wr_q[push_client][TAG_W-1:0]}] <= {push_final, free_tag};
-        order_wr_q[push_client] <= order_wr_q[push_client] + 1'b1;
+      if (ar_hs) begin
+        order_q[{ar_client_q, order_wr_q[ar_client_q][TAG_W-1:0]}] <= {ar_final_q, free_tag};
+        order_wr_q[ar_client_q] <= order_wr_q[ar_client_q] + 1'b1;
       end
       if (r_done) begin
         order_rd_q[r_client] <= r_order_rd + 1'b1;

@@ -19,31 +19,28 @@ module mnt_dma_wr #(
     input  wire [  N-1:0] wd_strb_i,
     output wire           done_o,
 
-    output wire [31:0] axi_awaddr_o,
-    output wire [ 7:0] axi_awlen_o,
-    output wire        axi_awvalid_o,
-    input  wire        axi_awready_i,
+    output wire [   31:0] axi_awaddr_o,
+    output wire [    7:0] axi_awlen_o,
+    output wire           axi_awvalid_o,
+    input  wire           axi_awready_i,
     output wire [8*N-1:0] axi_wdata_o,
     output wire [  N-1:0] axi_wstrb_o,
-    output wire        axi_wlast_o,
-    output wire        axi_wvalid_o,
-    input  wire        axi_wready_i,
-    input  wire [ 1:0] axi_bresp_i,
-    input  wire        axi_bvalid_i,
-    output wire        axi_bready_o,
+    output wire           axi_wlast_o,
+    output wire           axi_wvalid_o,
+    input  wire           axi_wready_i,
+    input  wire [    1:0] axi_bresp_i,
+    input  wire           axi_bvalid_i,
+    output wire           axi_bready_o,
 
     input  wire        err_block_i,
     output wire        err_valid_o,
     output wire        err_decerr_o,
     output wire [31:0] err_addr_o,
 
-    output wire       idle_o
+    output wire idle_o
 );
 
-  // shared sizes, only some are used here
-  /* verilator lint_off UNUSEDPARAM */
-`include "mnt_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  `include "mnt_params.vh"
 
   localparam integer LEN_W = 4;
   localparam integer PAGE_SHIFT = 12;
@@ -163,7 +160,7 @@ module mnt_dma_wr #(
       fill_cnt_q <= {LEN_W{1'b0}};
     end else begin
       if (queue_push) begin
-        queue_len_q[queue_wr_q[QUEUE_IDX_W-1:0]] <= push_len;
+        queue_len_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_len;
         queue_final_q[queue_wr_q[QUEUE_IDX_W-1:0]] <= push_final;
       end
 
