@@ -1,0 +1,249 @@
+module mnt_array_chk #(
+    parameter int N = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [        8*N-1:0] act_arr_data_i,
+    input logic                   act_arr_valid_i,
+    input logic                   act_arr_pass_first_i,
+    input logic                   act_arr_tile_first_i,
+    input logic                   act_arr_tile_last_i,
+    input logic                   act_arr_bank_i,
+    input logic [$clog2(8*N)-1:0] act_arr_pixel_i,
+    input logic [            1:0] act_arr_tag_i,
+    input logic                   act_arr_isum_valid_i,
+
+    input logic                 wgt_arr_sh_valid_i,
+    input logic [$clog2(N)-1:0] wgt_arr_sh_row_i,
+    input logic [          1:0] wgt_arr_sh_tag_i,
+
+    input logic [16+$clog2(N)-1:0] arr_acc_lane0_psum,
+    input logic                    arr_acc_valid_o,
+    input logic                    arr_acc_pass_first_o,
+    input logic                    arr_acc_tile_first_o,
+    input logic                    arr_acc_tile_last_o,
+    input logic                    arr_acc_bank_o,
+    input logic [ $clog2(8*N)-1:0] arr_acc_pixel_o,
+
+    input logic       arr_acc_fault_valid_o,
+    input logic       arr_acc_fault_bank_o,
+    input logic [3:0] arr_acc_fault_src_o,
+
+    input logic exit_isum_take,
+    input logic exit_lost,
+    input logic exit_full,
+    input logic side_full
+);
+
+  // shared sizes and codes, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mnt_params.vh"
+  `include "mnt_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int AGE_MAX = 1 << 16;
+
+  // sideband of the previous cycle
+  logic valid_q;
+  logic tile_first_q;
+  logic tile_last_q;
+  logic bank_q;
+  logic [PIX_W-1:0] pixel_q;
+  logic [1:0] tag_q;
+  logic sh_valid_q;
+  logic [LOG_N-1:0] sh_row_q;
+  logic [1:0] sh_tag_q;
+
+  // ages of the last pass start and the last shadow load, and the delayed valid per row
+  int pass_age;
+  int load_age;
+  logic loaded_q;
+  logic [1:0] load_tag_q;
+  logic [ARR_OUT_LAT-1:0] valid_hist_q;
+  int warm;
+
+  // assertions run from the cycle after reset, which keeps the reset an asynchronous net only
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      tile_first_q <= 1'b0;
+      tile_last_q <= 1'b0;
+      bank_q <= 1'b0;
+      pixel_q <= '0;
+      tag_q <= '0;
+      sh_valid_q <= 1'b0;
+      sh_row_q <= '0;
+      sh_tag_q <= '0;
+      pass_age <= AGE_MAX;
+      load_age <= AGE_MAX;
+      loaded_q <= 1'b0;
+      load_tag_q <= '0;
+      valid_hist_q <= '0;
+      warm <= 0;
+      live_q <= 1'b0;
+    end else begin
+      valid_q <= act_arr_valid_i;
+      tile_first_q <= act_arr_tile_first_i;
+      tile_last_q <= act_arr_tile_last_i;
+      bank_q <= act_arr_bank_i;
+      pixel_q <= act_arr_pixel_i;
+      tag_q <= act_arr_tag_i;
+      sh_valid_q <= wgt_arr_sh_valid_i;
+      sh_row_q <= wgt_arr_sh_row_i;
+      sh_tag_q <= wgt_arr_sh_tag_i;
+      pass_age <= act_arr_pass_first_i ? 1 : (pass_age < AGE_MAX ? pass_age + 1 : pass_age);
+      load_age <= (wgt_arr_sh_valid_i && wgt_arr_sh_row_i == 0) ? 1 :
+          (load_age < AGE_MAX ? load_age + 1 : load_age);
+      if (wgt_arr_sh_valid_i && wgt_arr_sh_row_i == 0) begin
+        loaded_q   <= 1'b1;
+        load_tag_q <= wgt_arr_sh_tag_i;
+      end else if (act_arr_pass_first_i) begin
+        loaded_q <= 1'b0;
+      end
+      valid_hist_q <= {valid_hist_q[ARR_OUT_LAT-2:0], act_arr_valid_i};
+      warm <= (warm < ARR_OUT_LAT + 1) ? warm + 1 : warm;
+      live_q <= 1'b1;
+    end
+  end
+
+  // bytes of rows without a valid pixel are zero
+  logic [N-1:0] byte_ok;
+  always_comb begin
+    for (int r = 0; r < N; r++) begin
+      byte_ok[r] = ((r == 0) ? act_arr_valid_i : valid_hist_q[r-1]) ||
+          (act_arr_data_i[8*r+:8] == 8'd0);
+    end
+  end
+
+  // activations
+  a_first_valid :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |-> act_arr_valid_i);
+  a_first_pixel :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
+      act_arr_pixel_i == 0);
+  a_pass_period :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
+      pass_age >= PASS_MIN_PERIOD);
+  a_pass_contiguous :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      act_arr_valid_i && !act_arr_pass_first_i |-> valid_q);
+  a_pixel_step :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_valid_i && !act_arr_pass_first_i
+      |-> act_arr_pixel_i == pixel_q + 1'b1);
+  a_pass_fields :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_valid_i && !act_arr_pass_first_i
+      |-> {act_arr_tile_first_i, act_arr_tile_last_i, act_arr_bank_i, act_arr_tag_i} ==
+      {tile_first_q, tile_last_q, bank_q, tag_q});
+  a_sideband_known :
+  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+      {act_arr_valid_i, act_arr_pass_first_i, act_arr_isum_valid_i}
+  ));
+  a_idle_bytes :
+  assert property (@(posedge clk_i) disable iff (!live_q) &byte_ok);
+
+  // shadow rows
+  a_sh_known :
+  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+      wgt_arr_sh_valid_i
+  ) && (wgt_arr_sh_valid_i -> !$isunknown(
+      {wgt_arr_sh_row_i, wgt_arr_sh_tag_i}
+  )));
+  a_sh_first_row :
+  assert property (@(posedge clk_i) disable iff (!live_q) wgt_arr_sh_valid_i && !sh_valid_q
+      |-> wgt_arr_sh_row_i == 0);
+  a_sh_row_step :
+  assert property (@(posedge clk_i) disable iff (!live_q) sh_valid_q && sh_row_q != LOG_N'(N - 1)
+      |-> wgt_arr_sh_valid_i && wgt_arr_sh_row_i == sh_row_q + 1'b1 &&
+      wgt_arr_sh_tag_i == sh_tag_q);
+  a_sh_row_last :
+  assert property (@(posedge clk_i) disable iff (!live_q) sh_valid_q && sh_row_q == LOG_N'(N - 1)
+      |-> !wgt_arr_sh_valid_i);
+  a_sh_guard :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      wgt_arr_sh_valid_i && wgt_arr_sh_row_i == 0 |-> pass_age >= ARR_SWAP_GUARD && !loaded_q);
+  a_pass_loaded :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
+      loaded_q && load_age >= ARR_SH_LAT + 1 && act_arr_tag_i == load_tag_q);
+
+  // input sums and queues inside the checks
+  a_isum_owed :
+  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_isum_valid_i |-> exit_isum_take);
+  a_isum_in_time :
+  assert property (@(posedge clk_i) disable iff (!live_q) !exit_lost);
+  a_isum_room :
+  assert property (@(posedge clk_i) disable iff (!live_q) exit_full |-> !act_arr_isum_valid_i);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      act_arr_valid_i && act_arr_pass_first_i |-> !side_full);
+
+  // outputs
+  a_out_valid :
+  assert property (@(posedge clk_i) disable iff (!live_q) warm > ARR_OUT_LAT |->
+      arr_acc_valid_o == valid_hist_q[ARR_OUT_LAT-1]);
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_valid_o |-> !$isunknown(
+      {
+        arr_acc_pass_first_o,
+        arr_acc_tile_first_o,
+        arr_acc_tile_last_o,
+        arr_acc_bank_o,
+        arr_acc_pixel_o,
+        arr_acc_lane0_psum
+      }
+  ));
+  a_out_first_valid :
+  assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_pass_first_o |-> arr_acc_valid_o);
+
+  // fault report
+  a_fault_known :
+  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+      arr_acc_fault_valid_o
+  ) && (arr_acc_fault_valid_o -> !$isunknown(
+      {arr_acc_fault_bank_o, arr_acc_fault_src_o}
+  )));
+  a_fault_src :
+  assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_fault_valid_o |->
+      arr_acc_fault_src_o != 0 &&
+      (arr_acc_fault_src_o & ~(CHK_SRC_W'(1 << CHK_SRC_EXIT) | CHK_SRC_W'(1 << CHK_SRC_SIDEBAND)))
+      == 0);
+  a_fault_idle :
+  assert property (@(posedge clk_i) disable iff (!live_q) !arr_acc_fault_valid_o |->
+      arr_acc_fault_src_o == 0);
+
+endmodule
+
+bind mnt_array mnt_array_chk #(
+    .N(N)
+) u_mnt_array_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .act_arr_data_i       (act_arr_data_i),
+    .act_arr_valid_i      (act_arr_valid_i),
+    .act_arr_pass_first_i (act_arr_pass_first_i),
+    .act_arr_tile_first_i (act_arr_tile_first_i),
+    .act_arr_tile_last_i  (act_arr_tile_last_i),
+    .act_arr_bank_i       (act_arr_bank_i),
+    .act_arr_pixel_i      (act_arr_pixel_i),
+    .act_arr_tag_i        (act_arr_tag_i),
+    .act_arr_isum_valid_i (act_arr_isum_valid_i),
+    .wgt_arr_sh_valid_i   (wgt_arr_sh_valid_i),
+    .wgt_arr_sh_row_i     (wgt_arr_sh_row_i),
+    .wgt_arr_sh_tag_i     (wgt_arr_sh_tag_i),
+    .arr_acc_lane0_psum   (arr_acc_psum_o[PSUM_W-1:0]),
+    .arr_acc_valid_o      (arr_acc_valid_o),
+    .arr_acc_pass_first_o (arr_acc_pass_first_o),
+    .arr_acc_tile_first_o (arr_acc_tile_first_o),
+    .arr_acc_tile_last_o  (arr_acc_tile_last_o),
+    .arr_acc_bank_o       (arr_acc_bank_o),
+    .arr_acc_pixel_o      (arr_acc_pixel_o),
+    .arr_acc_fault_valid_o(arr_acc_fault_valid_o),
+    .arr_acc_fault_bank_o (arr_acc_fault_bank_o),
+    .arr_acc_fault_src_o  (arr_acc_fault_src_o),
+    .exit_isum_take       (u_exit.isum_take),
+    .exit_lost            (u_exit.lost),
+    .exit_full            (u_exit.full),
+    .side_full            (u_side.full)
+);
