@@ -1,0 +1,398 @@
+module mnt_acc_chk #(
+    parameter int N = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic cmd_layer_start_i,
+    input logic cmd_abort_i,
+    input logic acc_idle_o,
+
+    input logic                   arr_acc_valid_i,
+    input logic                   arr_acc_pass_first_i,
+    input logic                   arr_acc_tile_first_i,
+    input logic                   arr_acc_tile_last_i,
+    input logic                   arr_acc_bank_i,
+    input logic [$clog2(8*N)-1:0] arr_acc_pixel_i,
+
+    input logic arr_acc_fault_valid_i,
+    input logic arr_acc_fault_bank_i,
+    input logic wgt_acc_fault_valid_i,
+    input logic wgt_acc_fault_bank_i,
+
+    input logic            rck_acc_valid_i,
+    input logic            acc_rck_ready_o,
+    input logic [N*32-1:0] rck_acc_ref_i,
+    input logic            rck_acc_bank_i,
+
+    input logic                   acc_cmd_vrd_valid_o,
+    input logic                   cmd_acc_vrd_ready_i,
+    input logic                   acc_cmd_vrd_bank_o,
+    input logic [            2:0] acc_cmd_vrd_kind_o,
+    input logic [  $clog2(N)-1:0] acc_cmd_vrd_lane_o,
+    input logic [$clog2(8*N)-1:0] acc_cmd_vrd_pixel_o,
+    input logic [           31:0] acc_cmd_vrd_syndrome_o,
+    input logic                   acc_act_syn_done_o,
+
+    input logic out_acc_rd_en_i,
+    input logic out_acc_rd_bank_i,
+
+    input logic [N:0] fin_valid,
+    input logic [N:0] fin_last,
+    input logic       check_fin_bank,
+    input logic       ref_load,
+    input logic       fix_wr_en,
+    input logic       fix_bank,
+    input logic       eval_busy_q,
+    input logic       eval_bank_q
+);
+
+  // shared sizes and codes, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mnt_params.vh"
+  `include "mnt_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int REF_LAT_MAX = 20;
+
+  wire vrd_take = acc_cmd_vrd_valid_o && cmd_acc_vrd_ready_i;
+  wire ref_take = rck_acc_valid_i && acc_rck_ready_o && !cmd_abort_i;
+  wire head = arr_acc_valid_i && arr_acc_pass_first_i;
+
+  // verdict handshake, payload held until taken unless the layer aborts
+  property p_vrd_hold;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_cmd_vrd_valid_o && !cmd_acc_vrd_ready_i && !cmd_abort_i |=>
+        acc_cmd_vrd_valid_o && $stable(
+        acc_cmd_vrd_bank_o
+    ) && $stable(
+        acc_cmd_vrd_kind_o
+    ) && $stable(
+        acc_cmd_vrd_lane_o
+    ) && $stable(
+        acc_cmd_vrd_pixel_o
+    ) && $stable(
+        acc_cmd_vrd_syndrome_o
+    );
+  endproperty
+  a_vrd_hold :
+  assert property (p_vrd_hold);
+
+  // row reference handshake from the row checker
+  property p_ref_hold;
+    @(posedge clk_i) disable iff (!rst_ni)
+    rck_acc_valid_i && !acc_rck_ready_o && !cmd_abort_i |=>
+        rck_acc_valid_i && $stable(
+        rck_acc_bank_i
+    ) && $stable(
+        rck_acc_ref_i
+    );
+  endproperty
+  a_ref_hold :
+  assert property (p_ref_hold);
+
+  // verdict kinds and the fields each kind gives
+  property p_kind_legal;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_cmd_vrd_valid_o |-> acc_cmd_vrd_kind_o <= VRD_CHECKER;
+  endproperty
+  a_kind_legal :
+  assert property (p_kind_legal);
+
+  property p_clean_fields;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_CLEAN |->
+        acc_cmd_vrd_lane_o == 0 && acc_cmd_vrd_pixel_o == 0 && acc_cmd_vrd_syndrome_o == 0;
+  endproperty
+  a_clean_fields :
+  assert property (p_clean_fields);
+
+  property p_checker_fields;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_CHECKER |->
+        acc_cmd_vrd_lane_o == 0 && acc_cmd_vrd_pixel_o == 0 && acc_cmd_vrd_syndrome_o != 0 &&
+        (acc_cmd_vrd_syndrome_o >> CHK_SRC_W) == 0;
+  endproperty
+  a_checker_fields :
+  assert property (p_checker_fields);
+
+  property p_check_fields;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_cmd_vrd_valid_o && (acc_cmd_vrd_kind_o == VRD_CORRECTED || acc_cmd_vrd_kind_o == VRD_ROW_CHECK ||
+        acc_cmd_vrd_kind_o == VRD_COL_CHECK || acc_cmd_vrd_kind_o == VRD_UNCORR) |->
+        acc_cmd_vrd_syndrome_o != 0 &&
+        (acc_cmd_vrd_kind_o != VRD_ROW_CHECK || acc_cmd_vrd_pixel_o == 0) &&
+        (acc_cmd_vrd_kind_o != VRD_COL_CHECK || acc_cmd_vrd_lane_o == 0);
+  endproperty
+  a_check_fields :
+  assert property (p_check_fields);
+
+  // tiles per bank as seen at the ports
+  logic [1:0] active_q;
+  logic [1:0] last_stage_q;
+  logic [1:0] ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      last_stage_q <= '0;
+      ended_q <= '0;
+    end else if (cmd_layer_start_i) begin
+      active_q <= '0;
+      last_stage_q <= '0;
+      ended_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if ((vrd_take && acc_cmd_vrd_bank_o == 1'(bank)) || (cmd_abort_i && ended_q[bank])) begin
+          active_q[bank] <= 1'b0;
+          last_stage_q[bank] <= 1'b0;
+          ended_q[bank] <= 1'b0;
+        end else begin
+          // under abort a tile that never reached its last pass is dropped
+          if (cmd_abort_i) begin
+            active_q[bank] <= last_stage_q[bank] || (head && arr_acc_bank_i == 1'(bank) && arr_acc_tile_last_i);
+          end else if (head && arr_acc_bank_i == 1'(bank) && (arr_acc_tile_first_i || arr_acc_tile_last_i)) begin
+            active_q[bank] <= 1'b1;
+          end
+          if (head && arr_acc_bank_i == 1'(bank) && arr_acc_tile_last_i) begin
+            last_stage_q[bank] <= 1'b1;
+          end
+          if (fin_valid[N] && fin_last[N] && check_fin_bank == 1'(bank)) begin
+            ended_q[bank] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // one verdict per tile, only once its last accumulation is done
+  property p_one_verdict;
+    @(posedge clk_i) disable iff (!rst_ni) vrd_take |-> ended_q[acc_cmd_vrd_bank_o];
+  endproperty
+  a_one_verdict :
+  assert property (p_one_verdict);
+
+  // row reference only for a bank whose last pass has reached the accumulator
+  property p_ref_last_stage;
+    @(posedge clk_i) disable iff (!rst_ni) ref_take |-> last_stage_q[rck_acc_bank_i];
+  endproperty
+  a_ref_last_stage :
+  assert property (p_ref_last_stage);
+
+  // the output stage reads only banks without a tile, and corrections land before the verdict
+  property p_drain_owned;
+    @(posedge clk_i) disable iff (!rst_ni) out_acc_rd_en_i |-> !active_q[out_acc_rd_bank_i];
+  endproperty
+  a_drain_owned :
+  assert property (p_drain_owned);
+
+  property p_fix_owned;
+    @(posedge clk_i) disable iff (!rst_ni)
+    fix_wr_en |-> ended_q[fix_bank] && !acc_cmd_vrd_valid_o && !(out_acc_rd_en_i && out_acc_rd_bank_i == fix_bank);
+  endproperty
+  a_fix_owned :
+  assert property (p_fix_owned);
+
+  // flags of a tile never arrive while its verdict is presented
+  property p_flag_window;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_cmd_vrd_valid_o && !cmd_abort_i |->
+        !(arr_acc_fault_valid_i && arr_acc_fault_bank_i == acc_cmd_vrd_bank_o) &&
+        !(wgt_acc_fault_valid_i && wgt_acc_fault_bank_i == acc_cmd_vrd_bank_o);
+  endproperty
+  a_flag_window :
+  assert property (p_flag_window);
+
+  // one done pulse per tile whose last pass reached the accumulator
+  int done_owed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_owed_q <= 0;
+    end else begin
+      done_owed_q <= done_owed_q + int'(vrd_take) + int'(cmd_abort_i && ended_q[0] && !(vrd_take && !acc_cmd_vrd_bank_o))
+          + int'(cmd_abort_i && ended_q[1] && !(vrd_take && acc_cmd_vrd_bank_o)) - int'(acc_act_syn_done_o);
+    end
+  end
+
+  property p_done_owed;
+    @(posedge clk_i) disable iff (!rst_ni) acc_act_syn_done_o |-> done_owed_q > 0;
+  endproperty
+  a_done_owed :
+  assert property (p_done_owed);
+
+  property p_idle;
+    @(posedge clk_i) disable iff (!rst_ni)
+    acc_idle_o |-> !acc_cmd_vrd_valid_o && ended_q == 0 && active_q == 0 && !arr_acc_valid_i;
+  endproperty
+  a_idle :
+  assert property (p_idle);
+
+  // sideband of a pass, pixels in order without gaps
+  property p_pass_order;
+    @(posedge clk_i) disable iff (!rst_ni) arr_acc_valid_i && !arr_acc_pass_first_i |-> $past(
+        arr_acc_valid_i
+    ) && arr_acc_pixel_i == $past(
+        arr_acc_pixel_i
+    ) + 1'b1 && arr_acc_bank_i == $past(
+        arr_acc_bank_i
+    ) && arr_acc_tile_first_i == $past(
+        arr_acc_tile_first_i
+    ) && arr_acc_tile_last_i == $past(
+        arr_acc_tile_last_i
+    );
+  endproperty
+  a_pass_order :
+  assert property (p_pass_order);
+
+  property p_pass_start;
+    @(posedge clk_i) disable iff (!rst_ni) head |-> arr_acc_pixel_i == 0;
+  endproperty
+  a_pass_start :
+  assert property (p_pass_start);
+
+  // one pixel of two passes reaches a lane at least PASS_MIN_PERIOD apart
+  longint cycle_q;
+  longint seen_q  [2][TILE_PIX];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int pixel = 0; pixel < TILE_PIX; pixel++) begin
+          seen_q[bank][pixel] <= -longint'(PASS_MIN_PERIOD);
+        end
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (arr_acc_valid_i) begin
+        seen_q[arr_acc_bank_i][arr_acc_pixel_i] <= cycle_q;
+      end
+    end
+  end
+
+  property p_rmw_spacing;
+    @(posedge clk_i) disable iff (!rst_ni)
+    arr_acc_valid_i && !arr_acc_tile_first_i |->
+        cycle_q - seen_q[arr_acc_bank_i][arr_acc_pixel_i] >= longint'(PASS_MIN_PERIOD);
+  endproperty
+  a_rmw_spacing :
+  assert property (p_rmw_spacing);
+
+  // a lane's snapshot is taken by the reference before the next tile overwrites it
+  logic [N-1:0] snap_pending_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_pending_q <= '0;
+    end else if (cmd_abort_i || cmd_layer_start_i) begin
+      snap_pending_q <= '0;
+    end else begin
+      snap_pending_q <= (ref_load ? '0 : snap_pending_q) | (fin_valid[N-1:0] & fin_last[N-1:0]);
+    end
+  end
+
+  property p_snapshot_free;
+    @(posedge clk_i) disable iff (!rst_ni)
+    !cmd_abort_i |-> (fin_valid[N-1:0] & fin_last[N-1:0] & snap_pending_q) == '0;
+  endproperty
+  a_snapshot_free :
+  assert property (p_snapshot_free);
+
+  // verdict latency from the last accumulation, checked when the reference came in time
+  int lat_q[2];
+  int ref_lat_q[2];
+  logic [1:0] timing_q;
+  logic [1:0] blocked_q;
+  int lat_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_q  <= '0;
+      blocked_q <= '0;
+      lat_max_q <= 0;
+      for (int bank = 0; bank < 2; bank++) begin
+        lat_q[bank] <= 0;
+        ref_lat_q[bank] <= -1;
+      end
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (cmd_abort_i || cmd_layer_start_i) begin
+          timing_q[bank] <= 1'b0;
+        end else if (fin_valid[N] && fin_last[N] && check_fin_bank == 1'(bank)) begin
+          // the value left the checksum lane two cycles after it arrived
+          timing_q[bank] <= 1'b1;
+          blocked_q[bank] <= 1'b0;
+          lat_q[bank] <= 3;
+          ref_lat_q[bank] <= (rck_acc_valid_i && rck_acc_bank_i == 1'(bank)) ? 2 : -1;
+        end else if (timing_q[bank]) begin
+          if (acc_cmd_vrd_valid_o && acc_cmd_vrd_bank_o == 1'(bank)) begin
+            timing_q[bank] <= 1'b0;
+            if (lat_q[bank] > lat_max_q && !blocked_q[bank] && ref_lat_q[bank] >= 0 &&
+                ref_lat_q[bank] <= REF_LAT_MAX) begin
+              lat_max_q <= lat_q[bank];
+            end
+          end else begin
+            lat_q[bank] <= lat_q[bank] + 1;
+            if (ref_lat_q[bank] < 0 && rck_acc_valid_i && rck_acc_bank_i == 1'(bank)) begin
+              ref_lat_q[bank] <= lat_q[bank];
+            end
+            if ((eval_busy_q && eval_bank_q != 1'(bank)) || (acc_cmd_vrd_valid_o && acc_cmd_vrd_bank_o != 1'(bank))) begin
+              blocked_q[bank] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_latency
+    property p_verdict_latency;
+      @(posedge clk_i) disable iff (!rst_ni)
+      timing_q[bank] && acc_cmd_vrd_valid_o && acc_cmd_vrd_bank_o == 1'(bank) && !blocked_q[bank] &&
+          ref_lat_q[bank] >= 0 && ref_lat_q[bank] <= REF_LAT_MAX |-> lat_q[bank] <= VERDICT_MAX_LAT;
+    endproperty
+    a_verdict_latency :
+    assert property (p_verdict_latency);
+  end
+
+endmodule
+
+bind mnt_acc mnt_acc_chk #(
+    .N(N)
+) u_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .cmd_layer_start_i     (cmd_layer_start_i),
+    .cmd_abort_i           (cmd_abort_i),
+    .acc_idle_o            (acc_idle_o),
+    .arr_acc_valid_i       (arr_acc_valid_i),
+    .arr_acc_pass_first_i  (arr_acc_pass_first_i),
+    .arr_acc_tile_first_i  (arr_acc_tile_first_i),
+    .arr_acc_tile_last_i   (arr_acc_tile_last_i),
+    .arr_acc_bank_i        (arr_acc_bank_i),
+    .arr_acc_pixel_i       (arr_acc_pixel_i),
+    .arr_acc_fault_valid_i (arr_acc_fault_valid_i),
+    .arr_acc_fault_bank_i  (arr_acc_fault_bank_i),
+    .wgt_acc_fault_valid_i (wgt_acc_fault_valid_i),
+    .wgt_acc_fault_bank_i  (wgt_acc_fault_bank_i),
+    .rck_acc_valid_i       (rck_acc_valid_i),
+    .acc_rck_ready_o       (acc_rck_ready_o),
+    .rck_acc_ref_i         (rck_acc_ref_i),
+    .rck_acc_bank_i        (rck_acc_bank_i),
+    .acc_cmd_vrd_valid_o   (acc_cmd_vrd_valid_o),
+    .cmd_acc_vrd_ready_i   (cmd_acc_vrd_ready_i),
+    .acc_cmd_vrd_bank_o    (acc_cmd_vrd_bank_o),
+    .acc_cmd_vrd_kind_o    (acc_cmd_vrd_kind_o),
+    .acc_cmd_vrd_lane_o    (acc_cmd_vrd_lane_o),
+    .acc_cmd_vrd_pixel_o   (acc_cmd_vrd_pixel_o),
+    .acc_cmd_vrd_syndrome_o(acc_cmd_vrd_syndrome_o),
+    .acc_act_syn_done_o    (acc_act_syn_done_o),
+    .out_acc_rd_en_i       (out_acc_rd_en_i),
+    .out_acc_rd_bank_i     (out_acc_rd_bank_i),
+    .fin_valid             (fin_valid),
+    .fin_last              (fin_last),
+    .check_fin_bank        (check_fin_bank),
+    .ref_load              (ref_load),
+    .fix_wr_en             (fix_wr_en),
+    .fix_bank              (fix_bank),
+    .eval_busy_q           (u_vrd.eval_busy_q),
+    .eval_bank_q           (u_vrd.eval_bank_q)
+);
