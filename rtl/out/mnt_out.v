@@ -1,0 +1,427 @@
+module mnt_out #(
+    parameter integer N = 32
+) (
+    input wire clk_i,
+    // the bound checker also reads the reset in its disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input wire rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  wire        cmd_cfg_relu_i,
+    input  wire        cmd_cfg_raw_i,
+    input  wire [12:0] cmd_cfg_k_i,
+    input  wire [ 9:0] cmd_cfg_w_out_i,
+    input  wire [31:0] cmd_cfg_param_base_i,
+    input  wire [31:0] cmd_cfg_out_base_i,
+    input  wire [31:0] cmd_cfg_out_plane_i,
+    input  wire [31:0] cmd_cfg_out_row_i,
+    input  wire        cmd_layer_start_i,
+    input  wire        cmd_abort_i,
+    output wire        out_idle_o,
+
+    input  wire       cmd_out_param_valid_i,
+    output wire       out_cmd_param_ready_o,
+    input  wire [8:0] cmd_out_param_kgroup_i,
+    output wire       out_cmd_param_done_o,
+
+    input  wire                 cmd_out_drain_valid_i,
+    output wire                 out_cmd_drain_ready_o,
+    input  wire                 cmd_out_drain_bank_i,
+    input  wire [          8:0] cmd_out_drain_kgroup_i,
+    input  wire [          9:0] cmd_out_drain_oy_i,
+    input  wire [          9:0] cmd_out_drain_ox_i,
+    input  wire [$clog2(8*N):0] cmd_out_drain_pixels_i,
+
+    output wire                   out_acc_rd_en_o,
+    output wire                   out_acc_rd_bank_o,
+    output wire [$clog2(8*N)-1:0] out_acc_rd_pixel_o,
+    // the checksum lane is not written
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   (N+1)*32-1:0] acc_out_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire        out_dma_rd_valid_o,
+    input  wire        dma_out_rd_ready_i,
+    output wire [31:0] out_dma_rd_addr_o,
+    output wire [ 3:0] out_dma_rd_len_o,
+
+    input wire           dma_out_rd_valid_i,
+    input wire [8*N-1:0] dma_rd_data_i,
+    // the beat count is known, and a read error ends the layer through the command processor
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire           dma_rd_last_i,
+    input wire           dma_rd_err_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire        out_dma_wr_valid_o,
+    input  wire        dma_out_wr_ready_i,
+    output wire [31:0] out_dma_wr_addr_o,
+    output wire [ 3:0] out_dma_wr_len_o,
+
+    output wire           out_dma_wd_valid_o,
+    input  wire           dma_out_wd_ready_i,
+    output wire [8*N-1:0] out_dma_wd_data_o,
+    output wire [  N-1:0] out_dma_wd_strb_o,
+    output wire           out_dma_wd_last_o,
+
+    input wire dma_out_wr_done_i,
+
+    output wire       out_cmd_bank_free_o,
+    output wire       out_cmd_bank_free_bank_o,
+    output wire       out_cmd_written_o,
+    output wire [8:0] out_cmd_written_kgroup_o
+);
+
+  // shared sizes, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mnt_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HALF = N / 2;
+  localparam integer QUARTER = N / 4;
+  localparam integer SHIFT_W = 6;
+  localparam integer BEAT_DEPTH = 2 * AXI_LEN_MAX;
+  localparam integer REQ_DEPTH = 16;
+  localparam integer TILE_DEPTH = 4;
+  localparam integer LANE_STAGES = 9;
+  localparam integer RD_REQ_LAST = 0;
+  localparam integer RD_TILE_LAST = 1;
+  localparam integer RD_BANK = 2;
+  localparam integer RD_BUF = 3;
+  localparam integer RD_LIVE = 4;
+  localparam integer RD_META_W = RD_LIVE + N;
+  localparam integer INT_HIGH = N;
+  localparam integer INT_LAST = N + 1;
+  localparam integer INT_META_W = N + 2;
+  localparam integer REQ_CNT_W = $clog2(REQ_DEPTH + 1);
+
+  // walk outputs
+  wire rd_en;
+  wire rd_bank;
+  wire [PIX_W-1:0] rd_pixel;
+  wire rd_req_last;
+  wire rd_tile_last;
+  wire rd_buf;
+  wire [N-1:0] rd_live;
+  wire req_push;
+  wire [ADDR_W-1:0] req_addr;
+  wire [3:0] req_len;
+  wire [REQ_CNT_W-1:0] req_count;
+  wire tile_push;
+  wire [KG_W-1:0] tile_kgroup;
+  wire [PIX_CNT_W-1:0] tile_reqs;
+  wire walk_idle;
+
+  // write side
+  wire beat_push;
+  wire [WORD_W-1:0] beat_data;
+  wire [STRB_W-1:0] beat_strb;
+  wire beat_last;
+  wire beat_pop;
+  wire wr_quiet;
+  wire wr_idle;
+  wire written;
+
+  // parameters of the emitted half
+  wire [HALF*ACC_W-1:0] sel_bias;
+  wire [HALF*ACC_W-1:0] sel_mult;
+  wire [HALF*SHIFT_W-1:0] sel_shift;
+  wire param_idle;
+
+  // read sideband until the data returns
+  reg [ACC_RD_LAT-1:0] rd_valid_d_q;
+  reg [RD_META_W-1:0] rd_meta_d_q[0:ACC_RD_LAT-1];
+
+  // captured pixel
+  reg [N*ACC_W-1:0] cap_data_q;
+  reg cap_req_last_q;
+  reg cap_buf_q;
+  reg [N-1:0] cap_live_q;
+  reg emit_valid_q;
+  reg [1:0] emit_sub_q;
+  reg bank_free_q;
+  reg bank_free_bank_q;
+
+  // raw beats
+  reg raw_valid_s1;
+  reg [WORD_W-1:0] raw_data_s1;
+  reg [STRB_W-1:0] raw_strb_s1;
+  reg raw_last_s1;
+
+  // int8 sideband beside the lane stages
+  reg [LANE_STAGES:1] int_valid_q;
+  reg [INT_META_W-1:0] int_meta_q[1:LANE_STAGES];
+  reg [HALF*8-1:0] low_bytes_q;
+  wire [HALF*8-1:0] lane_bytes;
+
+  mnt_out_param #(
+      .N(N)
+  ) u_param (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cmd_cfg_param_base_i  (cmd_cfg_param_base_i),
+      .cmd_layer_start_i     (cmd_layer_start_i),
+      .cmd_abort_i           (cmd_abort_i),
+      .cmd_out_param_valid_i (cmd_out_param_valid_i),
+      .out_cmd_param_ready_o (out_cmd_param_ready_o),
+      .cmd_out_param_kgroup_i(cmd_out_param_kgroup_i),
+      .out_cmd_param_done_o  (out_cmd_param_done_o),
+      .out_dma_rd_valid_o    (out_dma_rd_valid_o),
+      .dma_out_rd_ready_i    (dma_out_rd_ready_i),
+      .out_dma_rd_addr_o     (out_dma_rd_addr_o),
+      .out_dma_rd_len_o      (out_dma_rd_len_o),
+      .dma_out_rd_valid_i    (dma_out_rd_valid_i),
+      .dma_rd_data_i         (dma_rd_data_i),
+      .sel_buf_i             (cap_buf_q),
+      .sel_half_i            (emit_sub_q[0]),
+      .bias_o                (sel_bias),
+      .mult_o                (sel_mult),
+      .shift_o               (sel_shift),
+      .idle_o                (param_idle)
+  );
+
+  mnt_out_walk #(
+      .N         (N),
+      .BEAT_DEPTH(BEAT_DEPTH),
+      .REQ_DEPTH (REQ_DEPTH),
+      .TILE_DEPTH(TILE_DEPTH)
+  ) u_walk (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cmd_cfg_raw_i         (cmd_cfg_raw_i),
+      .cmd_cfg_k_i           (cmd_cfg_k_i),
+      .cmd_cfg_w_out_i       (cmd_cfg_w_out_i),
+      .cmd_cfg_out_base_i    (cmd_cfg_out_base_i),
+      .cmd_cfg_out_plane_i   (cmd_cfg_out_plane_i),
+      .cmd_cfg_out_row_i     (cmd_cfg_out_row_i),
+      .cmd_layer_start_i     (cmd_layer_start_i),
+      .cmd_abort_i           (cmd_abort_i),
+      .cmd_out_drain_valid_i (cmd_out_drain_valid_i),
+      .out_cmd_drain_ready_o (out_cmd_drain_ready_o),
+      .cmd_out_drain_bank_i  (cmd_out_drain_bank_i),
+      .cmd_out_drain_kgroup_i(cmd_out_drain_kgroup_i),
+      .cmd_out_drain_oy_i    (cmd_out_drain_oy_i),
+      .cmd_out_drain_ox_i    (cmd_out_drain_ox_i),
+      .cmd_out_drain_pixels_i(cmd_out_drain_pixels_i),
+      .rd_en_o               (rd_en),
+      .rd_bank_o             (rd_bank),
+      .rd_pixel_o            (rd_pixel),
+      .rd_req_last_o         (rd_req_last),
+      .rd_tile_last_o        (rd_tile_last),
+      .rd_buf_o              (rd_buf),
+      .rd_live_o             (rd_live),
+      .req_push_o            (req_push),
+      .req_addr_o            (req_addr),
+      .req_len_o             (req_len),
+      .req_count_i           (req_count),
+      .tile_push_o           (tile_push),
+      .tile_kgroup_o         (tile_kgroup),
+      .tile_reqs_o           (tile_reqs),
+      .beat_pop_i            (beat_pop),
+      .credit_clear_i        (cmd_abort_i && wr_quiet),
+      .written_i             (written),
+      .idle_o                (walk_idle)
+  );
+
+  // read sideband delay
+  integer d;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_d_q <= {ACC_RD_LAT{1'b0}};
+      for (d = 0; d < ACC_RD_LAT; d = d + 1) begin
+        rd_meta_d_q[d] <= {RD_META_W{1'b0}};
+      end
+    end else begin
+      rd_valid_d_q[0] <= rd_en;
+      rd_meta_d_q[0]  <= {rd_live, rd_buf, rd_bank, rd_tile_last, rd_req_last};
+      for (d = 1; d < ACC_RD_LAT; d = d + 1) begin
+        rd_valid_d_q[d] <= rd_valid_d_q[d-1];
+        rd_meta_d_q[d]  <= rd_meta_d_q[d-1];
+      end
+    end
+  end
+
+  // bank data returns ACC_RD_LAT after the read
+  wire cap_take = rd_valid_d_q[ACC_RD_LAT-1];
+  wire [RD_META_W-1:0] cap_meta = rd_meta_d_q[ACC_RD_LAT-1];
+  wire [1:0] emit_last_sub = cmd_cfg_raw_i ? 2'd3 : 2'd1;
+
+  always @(posedge clk_i) begin
+    if (cap_take) begin
+      cap_data_q <= acc_out_rd_data_i[N*ACC_W-1:0];
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_req_last_q <= 1'b0;
+      cap_buf_q <= 1'b0;
+      cap_live_q <= {N{1'b0}};
+      emit_valid_q <= 1'b0;
+      emit_sub_q <= 2'd0;
+      bank_free_q <= 1'b0;
+      bank_free_bank_q <= 1'b0;
+    end else begin
+      bank_free_q <= cap_take && cap_meta[RD_TILE_LAST] && !cmd_abort_i;
+      if (cap_take) begin
+        cap_req_last_q <= cap_meta[RD_REQ_LAST];
+        bank_free_bank_q <= cap_meta[RD_BANK];
+        cap_buf_q <= cap_meta[RD_BUF];
+        cap_live_q <= cap_meta[RD_LIVE+:N];
+        emit_valid_q <= 1'b1;
+        emit_sub_q <= 2'd0;
+      end else if (emit_valid_q) begin
+        emit_valid_q <= (emit_sub_q != emit_last_sub);
+        emit_sub_q   <= emit_sub_q + 1'b1;
+      end
+    end
+  end
+
+  // raw beat i holds lanes i * N/4 to i * N/4 + N/4 - 1
+  reg [WORD_W-1:0] raw_data;
+  reg [STRB_W-1:0] raw_strb;
+  integer q;
+  integer b;
+  always @(*) begin
+    raw_data = cap_data_q[WORD_W-1:0];
+    raw_strb = {STRB_W{1'b0}};
+    for (q = 0; q < 4; q = q + 1) begin
+      if (emit_sub_q == q[1:0]) begin
+        raw_data = cap_data_q[q*WORD_W+:WORD_W];
+        for (b = 0; b < STRB_W; b = b + 1) begin
+          raw_strb[b] = cap_live_q[q*QUARTER+(b>>2)];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_valid_s1 <= 1'b0;
+      raw_strb_s1  <= {STRB_W{1'b0}};
+      raw_last_s1  <= 1'b0;
+    end else begin
+      raw_valid_s1 <= emit_valid_q && cmd_cfg_raw_i && !cmd_abort_i;
+      if (emit_valid_q) begin
+        raw_strb_s1 <= raw_strb;
+        raw_last_s1 <= cap_req_last_q && (emit_sub_q == 2'd3);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (emit_valid_q && cmd_cfg_raw_i) begin
+      raw_data_s1 <= raw_data;
+    end
+  end
+
+  // requantization, half h feeds lanes N/2 * h to N/2 * h + N/2 - 1
+  wire emit_int = emit_valid_q && !cmd_cfg_raw_i;
+  wire [HALF*ACC_W-1:0] emit_acc = emit_sub_q[0] ? cap_data_q[N*ACC_W-1:HALF*ACC_W] :
+      cap_data_q[HALF*ACC_W-1:0];
+  wire [LANE_STAGES-1:0] stage_en = {int_valid_q[LANE_STAGES-1:1], emit_int};
+
+  genvar j;
+  generate
+    for (j = 0; j < HALF; j = j + 1) begin : g_lane
+      mnt_out_lane u_lane (
+          .clk_i     (clk_i),
+          .stage_en_i(stage_en),
+          .relu_i    (cmd_cfg_relu_i),
+          .acc_i     (emit_acc[j*ACC_W+:ACC_W]),
+          .bias_i    (sel_bias[j*ACC_W+:ACC_W]),
+          .mult_i    (sel_mult[j*ACC_W+:ACC_W]),
+          .shift_i   (sel_shift[j*SHIFT_W+:SHIFT_W]),
+          .byte_o    (lane_bytes[j*8+:8])
+      );
+    end
+  endgenerate
+
+  integer s;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_valid_q <= {LANE_STAGES{1'b0}};
+      for (s = 1; s <= LANE_STAGES; s = s + 1) begin
+        int_meta_q[s] <= {INT_META_W{1'b0}};
+      end
+    end else begin
+      int_valid_q <= {int_valid_q[LANE_STAGES-1:1], emit_int};
+      if (emit_int) begin
+        int_meta_q[1] <= {cap_req_last_q, emit_sub_q[0], cap_live_q};
+      end
+      for (s = 2; s <= LANE_STAGES; s = s + 1) begin
+        if (int_valid_q[s-1]) begin
+          int_meta_q[s] <= int_meta_q[s-1];
+        end
+      end
+    end
+  end
+
+  // the low half waits for the high half of the same pixel
+  wire [INT_META_W-1:0] int_out_meta = int_meta_q[LANE_STAGES];
+  wire int_out_valid = int_valid_q[LANE_STAGES];
+  wire int_out_high = int_out_meta[INT_HIGH];
+
+  always @(posedge clk_i) begin
+    if (int_out_valid && !int_out_high) begin
+      low_bytes_q <= lane_bytes;
+    end
+  end
+
+  assign beat_push = raw_valid_s1 || (int_out_valid && int_out_high);
+  assign beat_data = raw_valid_s1 ? raw_data_s1 : {lane_bytes, low_bytes_q};
+  assign beat_strb = raw_valid_s1 ? raw_strb_s1 : int_out_meta[N-1:0];
+  assign beat_last = raw_valid_s1 ? raw_last_s1 : int_out_meta[INT_LAST];
+
+  mnt_out_wr #(
+      .N         (N),
+      .BEAT_DEPTH(BEAT_DEPTH),
+      .REQ_DEPTH (REQ_DEPTH),
+      .TILE_DEPTH(TILE_DEPTH)
+  ) u_wr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cmd_layer_start_i (cmd_layer_start_i),
+      .cmd_abort_i       (cmd_abort_i),
+      .req_push_i        (req_push),
+      .req_addr_i        (req_addr),
+      .req_len_i         (req_len),
+      .req_count_o       (req_count),
+      .tile_push_i       (tile_push),
+      .tile_kgroup_i     (tile_kgroup),
+      .tile_reqs_i       (tile_reqs),
+      .beat_push_i       (beat_push),
+      .beat_data_i       (beat_data),
+      .beat_strb_i       (beat_strb),
+      .beat_last_i       (beat_last),
+      .beat_pop_o        (beat_pop),
+      .out_dma_wr_valid_o(out_dma_wr_valid_o),
+      .dma_out_wr_ready_i(dma_out_wr_ready_i),
+      .out_dma_wr_addr_o (out_dma_wr_addr_o),
+      .out_dma_wr_len_o  (out_dma_wr_len_o),
+      .out_dma_wd_valid_o(out_dma_wd_valid_o),
+      .dma_out_wd_ready_i(dma_out_wd_ready_i),
+      .out_dma_wd_data_o (out_dma_wd_data_o),
+      .out_dma_wd_strb_o (out_dma_wd_strb_o),
+      .out_dma_wd_last_o (out_dma_wd_last_o),
+      .dma_out_wr_done_i (dma_out_wr_done_i),
+      .written_o         (written),
+      .written_kgroup_o  (out_cmd_written_kgroup_o),
+      .quiet_o           (wr_quiet),
+      .idle_o            (wr_idle)
+  );
+
+  wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|int_valid_q) &&
+      !bank_free_q;
+
+  assign out_acc_rd_en_o = rd_en;
+  assign out_acc_rd_bank_o = rd_bank;
+  assign out_acc_rd_pixel_o = rd_pixel;
+
+  assign out_cmd_bank_free_o = bank_free_q;
+  assign out_cmd_bank_free_bank_o = bank_free_bank_q;
+  assign out_cmd_written_o = written;
+
+  assign out_idle_o = param_idle && walk_idle && pipe_idle && wr_idle;
+
+endmodule
