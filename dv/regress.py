@@ -66,7 +66,8 @@ def sim_command(test, build):
 
 def verilator_command(test, build):
     flags, seed, _ = param_flags(test)
-    folder = os.path.join(build, "vlt", test["name"])
+    folder = os.path.abspath(os.path.join(build, "vlt", test["name"]))
+    os.makedirs(folder, exist_ok=True)
     compile_command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "4",
@@ -78,7 +79,7 @@ def verilator_command(test, build):
     return [compile_command, run_command]
 
 
-def run_test(test, build, timeout):
+def run_test(test, build, timeout, cwd=None):
     log_path = os.path.join(build, test["name"] + ".log")
     commands = sim_command(test, build) if test["runner"] == "sim" else verilator_command(test, build)
     start = time.time()
@@ -89,7 +90,7 @@ def run_test(test, build, timeout):
             log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
             log.flush()
             try:
-                result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+                result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=cwd)
             except subprocess.TimeoutExpired:
                 status, detail = "fail", f"timed out after {timeout} s"
                 break

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/acc/mnt_acc_vrd.v
+dv/acc/tb_mnt_acc_verdict.sv
