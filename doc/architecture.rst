@@ -119,7 +119,7 @@ A read request carries a beat-aligned byte address and ``len``, the number of be
 
 A write request carries the address and ``len``. Its beats follow on the write data port, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The DMA issues an AXI write address only when all the beats of that burst are in its buffer, so the W channel never waits on the output stage. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
 
-The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. Under abort the DMA issues no new address, accepts and drops requests and write data of bursts it has not issued, completes every outstanding burst (read beats are still delivered with their valid, write bursts already issued send their data), and is idle when nothing is outstanding. It keeps at most 8 reads and 8 writes outstanding.
+The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. Under abort the DMA issues no new address, accepts and drops requests and write data of bursts it has not issued, completes every outstanding burst (read beats are still delivered with their valid, write bursts already issued send their data), and is idle when nothing is outstanding. It keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, and the command processor keeps the first.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,7 +136,7 @@ The feeder runs the P passes of a job in order. Pass j uses slot ``(first slot +
 Pass handshake and shadow load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before each pass the feeder requests the pass's slot from the weight loader (``act_wgt_req``, valid/ready, with the slot, the bank and a two-bit pass tag that counts passes modulo 4 from the layer start). The weight loader reads the slot's N rows and presents them to the array on ``wgt_arr_sh_*``, row r in cycle Ts + r, without a gap once row 0 has been presented. A row presented in cycle T is in the cells' shadow registers from cycle T + ``ARR_SH_LAT`` + 1 on. Each row carries its checksum-filter entry and the request's pass tag.
+Before each pass the feeder requests the pass's slot from the weight loader (``act_wgt_req``, valid/ready, with the slot, the bank and a two-bit pass tag that counts passes modulo 4 from reset, not from the layer start, so that the first pass of a layer never repeats the tag of the pass before it). The weight loader reads the slot's N rows and presents them to the array on ``wgt_arr_sh_*``, row r in cycle Ts + r, without a gap once row 0 has been presented. A row presented in cycle T is in the cells' shadow registers from cycle T + ``ARR_SH_LAT`` + 1 on. Each row carries its checksum-filter entry and the request's pass tag.
 
 ``wgt_act_shadow_ready`` rises when the pass may start, no earlier than cycle Ts + ``ARR_SH_LAT`` + 1. The feeder starts the pass by pulsing ``act_wgt_pass_start`` in cycle T0, and ``wgt_act_shadow_ready`` falls in the next cycle. The weight loader may accept the next request after that pulse, but presents the next slot's row 0 no earlier than cycle T0 + ``ARR_SWAP_GUARD``, when every cell of row 0 has copied its shadow weight. Because rows are written one per cycle on both sides, row r of the shadow is always written after row r has swapped and before the next pass reaches it.
 
@@ -156,7 +156,7 @@ The feeder starts a tile's last pass only when no earlier last pass is waiting f
 Input sums
 ~~~~~~~~~~
 
-The input sum S[r] of a pass is the signed sum of exactly the bytes driven into row r for the pass's valid pixels, after padding and channel zeroing. The feeder presents each pass's sums to the row checker (``act_rck``, valid/ready, with the slot, the bank and the tile's first and last pass flags) no later than ``ISUM_MAX_LAT`` cycles after the pass's last pixel. It also pulses ``act_arr_isum_valid`` with the same sums once per pass, in pass order and no later than that, for the array's exit-sum check. A pass is not started while its sums would have no buffer.
+The input sum S[r] of a pass is the signed sum of exactly the bytes driven into row r for the pass's valid pixels, after padding and channel zeroing. The feeder presents each pass's sums to the row checker (``act_rck``, valid/ready, with the slot, the bank and the tile's first and last pass flags) no later than ``ISUM_MAX_LAT`` cycles after the cycle of the pass's last pixel on the sideband (T0 + L − 1), and no earlier than that cycle. It also pulses ``act_arr_isum_valid`` with the same sums once per pass, in pass order and no later than that, for the array's exit-sum check. A pass is not started while its sums would have no buffer.
 
 Row checker
 ~~~~~~~~~~~

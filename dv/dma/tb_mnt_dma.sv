@@ -158,6 +158,7 @@ module tb_mnt_dma #(
   bit running = 0;
   bit abort_phase = 0;
   int tb_errors = 0;
+  int cycles_out_of_reset = 0;
 
   // measurement windows
   bit count_window = 0;
@@ -206,6 +207,7 @@ module tb_mnt_dma #(
       if (axi_arvalid !== 1'b0 || axi_awvalid !== 1'b0 || axi_wvalid !== 1'b0 ||
           axi_rready !== 1'b0 || axi_bready !== 1'b0)
         tb_fail("bus not quiet in reset");
+      cycles_out_of_reset = 0;
       for (int c = 0; c < 4; c++) rdrv[c].drive(cycle);
       wdrv.drive();
     end else begin
@@ -215,7 +217,9 @@ module tb_mnt_dma #(
           (axi_bvalid && axi_bready) || (|rd_valid) || (|(rd_req_valid & rd_req_ready)) ||
           (wr_valid && wr_ready) || (wd_valid && wd_ready) || wr_done;
 
-      // bus side
+      // bus side, read data is never held off once out of reset
+      cycles_out_of_reset++;
+      if (cycles_out_of_reset > 1 && axi_rready !== 1'b1) tb_fail("rready low");
       if (axi_arvalid && axi_arready && axi_arid < 4) rd_grants[axi_arid]++;
       if (count_window) begin
         window_cycles++;

@@ -1,12 +1,12 @@
 package mnt_tb_pkg;
 
-`include "mnt_regs.vh"
+  `include "mnt_regs.vh"
 
-  // parameter file; only its N-independent constants are used here
+  // only the N-independent constants of the parameter file are used here
   class mnt_const #(
       int N = 8
   );
-`include "mnt_params.vh"
+    `include "mnt_params.vh"
   endclass
 
   typedef mnt_const#(8) prm;
@@ -131,9 +131,9 @@ package mnt_tb_pkg;
     endfunction
   endclass
 
-  // sparse byte memory; bytes never written read as stale hash values
+  // sparse byte memory whose unwritten bytes read as stale hash values
   class mnt_mem;
-    bit [7:0] bytes[bit [31:0]];
+    bit [ 7:0] bytes[bit   [31:0]];
     bit [63:0] stale_seed;
 
     function new(bit [63:0] seed);
@@ -176,7 +176,8 @@ package mnt_tb_pkg;
       next = start;
     endfunction
 
-    function bit [31:0] take(int unsigned size, int unsigned align, mnt_rng rng, int max_gap = 4096);
+    function bit [31:0] take(int unsigned size, int unsigned align, mnt_rng rng,
+                             int max_gap = 4096);
       bit [31:0] base;
       base = next + rng.below(max_gap);
       base = (base + align - 1) / align * align;
@@ -185,7 +186,7 @@ package mnt_tb_pkg;
     endfunction
   endclass
 
-  // one layer: descriptor scalars, placement and descriptor words
+  // descriptor scalars, placement and descriptor words of one layer
   class mnt_layer_cfg;
     int n = 8;
     int sp_words = 2048;
@@ -210,14 +211,15 @@ package mnt_tb_pkg;
     rand int kg_pick;
     rand bit c_full;
     rand bit k_full;
+    rand bit big_input;
     rand int h_extra;
     rand int w_extra;
 
     // limits of a random layer
-    int max_cg = 3;
+    int max_cg = 4;
     int max_kg = 3;
-    int max_dim = 12;
-    int max_in_words = 400;
+    int max_dim = 20;
+    int max_in_words = 1200;
     int max_passes = 64;
     int raw_weight = 1;
 
@@ -264,6 +266,7 @@ package mnt_tb_pkg;
       h_in inside {[1 : max_dim]};
       w_in inside {[1 : max_dim]};
       cg_pick * h_in * w_in <= max_in_words;
+      big_input -> h_in >= max_dim / 2 && w_in >= max_dim / 2;
       h_extra inside {[-1 : 1]};
       w_extra inside {[-1 : 1]};
     }
@@ -391,17 +394,17 @@ package mnt_tb_pkg;
       return v << lsb;
     endfunction
 
-    // descriptor words; reserved bits carry noise when requested
+    // descriptor words, with noise in the reserved bits when requested
     function void pack(ref bit [31:0] words[DESC_WORDS], input mnt_rng rng);
       bit [31:0] used[4];
       words[DW_CONFIG] = field(layer_id, DCFG_LAYER_LSB, DCFG_LAYER_W) |
-          field(ksize, DCFG_KSIZE_LSB, 2) | field(stride2, DCFG_STRIDE2, 1) |
-          field(pad_top, DCFG_PAD_TOP_LSB, DCFG_PAD_W) |
-          field(pad_left, DCFG_PAD_LEFT_LSB, DCFG_PAD_W) | field(relu, DCFG_RELU, 1) |
-          field(raw, DCFG_RAW, 1);
+          field(ksize, DCFG_KSIZE_LSB, 2) | field(stride2, DCFG_STRIDE2, 1) | field(
+          pad_top, DCFG_PAD_TOP_LSB, DCFG_PAD_W) | field(pad_left, DCFG_PAD_LEFT_LSB, DCFG_PAD_W) |
+          field(relu, DCFG_RELU, 1) | field(raw, DCFG_RAW, 1);
       words[DW_CHANNELS] = field(c, DCH_C_LSB, prm::CH_W) | field(k, DCH_K_LSB, prm::CH_W);
       words[DW_IN_SIZE] = field(h_in, DSZ_H_LSB, prm::DIM_W) | field(w_in, DSZ_W_LSB, prm::DIM_W);
-      words[DW_OUT_SIZE] = field(h_out, DSZ_H_LSB, prm::DIM_W) | field(w_out, DSZ_W_LSB, prm::DIM_W);
+      words[DW_OUT_SIZE] = field(h_out, DSZ_H_LSB, prm::DIM_W) |
+          field(w_out, DSZ_W_LSB, prm::DIM_W);
       words[DW_IN_BASE] = in_base;
       words[DW_IN_PLANE] = in_plane;
       words[DW_IN_ROW] = in_row;
@@ -413,9 +416,8 @@ package mnt_tb_pkg;
       for (int i = 12; i < DESC_WORDS; i++) words[i] = reserved[i-12];
       if (noise) begin
         used[0] = field(-1, DCFG_LAYER_LSB, DCFG_LAYER_W) | field(-1, DCFG_KSIZE_LSB, 2) |
-            field(-1, DCFG_STRIDE2, 1) | field(-1, DCFG_PAD_TOP_LSB, DCFG_PAD_W) |
-            field(-1, DCFG_PAD_LEFT_LSB, DCFG_PAD_W) | field(-1, DCFG_RELU, 1) |
-            field(-1, DCFG_RAW, 1);
+            field(-1, DCFG_STRIDE2, 1) | field(-1, DCFG_PAD_TOP_LSB, DCFG_PAD_W) | field(
+            -1, DCFG_PAD_LEFT_LSB, DCFG_PAD_W) | field(-1, DCFG_RELU, 1) | field(-1, DCFG_RAW, 1);
         used[1] = field(-1, DCH_C_LSB, prm::CH_W) | field(-1, DCH_K_LSB, prm::CH_W);
         used[2] = field(-1, DSZ_H_LSB, prm::DIM_W) | field(-1, DSZ_W_LSB, prm::DIM_W);
         used[3] = used[2];
@@ -424,11 +426,34 @@ package mnt_tb_pkg;
     endfunction
 
     function string str();
+      string mode;
+      mode = "INT8";
+      if (raw) mode = "RAW";
+      if (relu) mode = {mode, " RELU"};
       return $sformatf(
-          "layer %0d: C=%0d K=%0d R=%0d s=%0d pad=%0d/%0d in=%0dx%0d out=%0dx%0d %s%s desc=%h in=%h/%h/%h wgt=%h par=%h out=%h/%h/%h",
-          layer_id, c, k, r(), s(), pad_top, pad_left, h_in, w_in, h_out, w_out,
-          raw ? "RAW" : "INT8", relu ? " RELU" : "", desc_addr, in_base, in_plane, in_row,
-          wgt_base, param_base, out_base, out_plane, out_row);
+          "layer %0d: C=%0d K=%0d R=%0d s=%0d pad=%0d/%0d in=%0dx%0d out=%0dx%0d %s desc=%h in=%h/%h/%h wgt=%h par=%h out=%h/%h/%h",
+          layer_id,
+          c,
+          k,
+          r(),
+          s(),
+          pad_top,
+          pad_left,
+          h_in,
+          w_in,
+          h_out,
+          w_out,
+          mode,
+          desc_addr,
+          in_base,
+          in_plane,
+          in_row,
+          wgt_base,
+          param_base,
+          out_base,
+          out_plane,
+          out_row
+      );
     endfunction
   endclass
 
@@ -522,6 +547,7 @@ package mnt_tb_pkg;
     int beat_tile[bit [31:0]];
     int beat_pix[bit [31:0]];
     bit in_word[bit [31:0]];
+    int saturated;
 
     function new(mnt_layer_cfg cfg);
       this.cfg = cfg;
@@ -574,8 +600,7 @@ package mnt_tb_pkg;
       inp = new[cfg.c * cfg.h_in * cfg.w_in];
       for (int c = 0; c < cfg.c; c++)
       for (int y = 0; y < cfg.h_in; y++)
-      for (int x = 0; x < cfg.w_in; x++)
-      inp[(c*cfg.h_in+y)*cfg.w_in+x] = mem.rd8(in_addr(c, y, x));
+      for (int x = 0; x < cfg.w_in; x++) inp[(c*cfg.h_in+y)*cfg.w_in+x] = mem.rd8(in_addr(c, y, x));
       wgt = new[r * r * cg * n * kg * n];
       for (int ky = 0; ky < r; ky++)
       for (int kx = 0; kx < r; kx++)
@@ -585,8 +610,8 @@ package mnt_tb_pkg;
       mult  = new[kg * n];
       shift = new[kg * n];
       for (int k = 0; k < kg * n; k++) begin
-        bias[k] = mem.rd32(bias_addr(k));
-        mult[k] = mem.rd32(mult_addr(k));
+        bias[k]  = mem.rd32(bias_addr(k));
+        mult[k]  = mem.rd32(mult_addr(k));
         shift[k] = mem.rd8(shift_addr(k)) & 8'h3f;
       end
     endfunction
@@ -655,6 +680,7 @@ package mnt_tb_pkg;
       beat_strb.delete();
       beat_tile.delete();
       beat_pix.delete();
+      saturated = 0;
       for (int g = 0; g < kg; g++)
       for (int p = 0; p < npix; p++) begin
         oy = p / cfg.w_out;
@@ -687,6 +713,7 @@ package mnt_tb_pkg;
             if (k >= cfg.k) continue;
             a = out_addr(k, oy, ox);
             exp_byte[a] = requant(acc[k*npix+p], bias[k], mult[k], shift[k], cfg.relu);
+            if (exp_byte[a] == 8'h7f || exp_byte[a] == 8'h80) saturated++;
             beat_strb[beat][l] = 1'b1;
           end
         end
@@ -711,9 +738,10 @@ package mnt_tb_pkg;
       return value;
     endfunction
 
-    // syndromes by their definition: row reference from weights and input sums, column
-    // reference from the checksum weights; tile-local pixel numbering
-    function void syndromes_full(int g, int t, mnt_acc_fault faults[$], ref int row[], ref int col[]);
+    // syndromes by their definition, with the row reference from weights and input sums and
+    // the column reference from the checksum weights, pixels numbered within the tile
+    function void syndromes_full(int g, int t, mnt_acc_fault faults[$], ref int row[],
+                                 ref int col[]);
       int p0, count, ky, kx, grp, sum, wsum;
       int a[];
       p0 = t * tile_pix;
@@ -722,13 +750,15 @@ package mnt_tb_pkg;
       col = new[count];
       foreach (row[l]) row[l] = 0;
       foreach (col[p]) col[p] = 0;
-      for (int l = 0; l < n; l++) for (int p = 0; p < count; p++) row[l] += tile_acc(g, l, p0 + p, faults);
-      for (int p = 0; p < count; p++) for (int l = 0; l < n; l++) col[p] += tile_acc(g, l, p0 + p, faults);
+      for (int l = 0; l < n; l++)
+      for (int p = 0; p < count; p++) row[l] += tile_acc(g, l, p0 + p, faults);
+      for (int p = 0; p < count; p++)
+      for (int l = 0; l < n; l++) col[p] += tile_acc(g, l, p0 + p, faults);
       a = new[count];
       for (int j = 0; j < passes; j++) begin
         grp = j % cg;
-        kx = (j / cg) % r;
-        ky = j / (cg * r);
+        kx  = (j / cg) % r;
+        ky  = j / (cg * r);
         for (int rr = 0; rr < n; rr++) begin
           sum = 0;
           for (int p = 0; p < count; p++) begin
@@ -745,7 +775,7 @@ package mnt_tb_pkg;
       end
     endfunction
 
-    // the same syndromes through the checksum identity: a fault-free tile gives zero
+    // the same syndromes through the checksum identity, zero for a fault-free tile
     function void syndromes_fast(int t, mnt_acc_fault faults[$], ref int row[], ref int col[]);
       row = new[n];
       col = new[tile_count(t)];
@@ -770,9 +800,9 @@ package mnt_tb_pkg;
         v.syndrome = check_bits;
         return v;
       end
-      rows = 0;
-      cols = 0;
-      lane = -1;
+      rows  = 0;
+      cols  = 0;
+      lane  = -1;
       pixel = -1;
       foreach (row[l])
       if (row[l] != 0) begin
@@ -807,7 +837,7 @@ package mnt_tb_pkg;
       return v;
     endfunction
 
-    // verdict of tile t of k-group g; full = 1 recomputes both references
+    // verdict of tile t of k-group g, full recomputes both references
     function mnt_verdict predict(int g, int t, mnt_acc_fault faults[$], bit [3:0] check_bits,
                                  bit full = 0);
       int row[];
@@ -834,7 +864,7 @@ package mnt_tb_pkg;
     endfunction
   endclass
 
-  // layer under test: configuration, model, expectation and what was seen
+  // configuration, model, expectation and observations of a layer under test
   class mnt_layer;
     mnt_layer_cfg cfg;
     mnt_model model;
@@ -879,9 +909,9 @@ package mnt_tb_pkg;
     function int cycle_bound(int slow);
       int loads, compute, writes;
       if (!valid) return 2000 * slow;
-      loads = cfg.cg() * cfg.h_in * cfg.w_in + cfg.kg() * (cfg.passes() * cfg.n + 9) + 4;
+      loads   = cfg.cg() * cfg.h_in * cfg.w_in + cfg.kg() * (cfg.passes() * cfg.n + 9) + 4;
       compute = cfg.kg() * cfg.tiles() * (cfg.passes() * (8 * cfg.n + 64) + 400);
-      writes = cfg.kg() * cfg.npix() * (cfg.raw ? 4 : 1);
+      writes  = cfg.kg() * cfg.npix() * (cfg.raw ? 4 : 1);
       return 20000 + 4 * compute + slow * 4 * (loads + writes);
     endfunction
   endclass
@@ -953,8 +983,17 @@ package mnt_tb_pkg;
     function string str();
       return $sformatf(
           "ready ar %0d aw %0d w %0d, valid r %0d b %0d, latency r %0d-%0d b %0d-%0d, interleave %0d",
-          arready_pct, awready_pct, wready_pct, rvalid_pct, bvalid_pct, rlat_min, rlat_max,
-          blat_min, blat_max, interleave);
+          arready_pct,
+          awready_pct,
+          wready_pct,
+          rvalid_pct,
+          bvalid_pct,
+          rlat_min,
+          rlat_max,
+          blat_min,
+          blat_max,
+          interleave
+      );
     endfunction
   endclass
 
@@ -987,7 +1026,7 @@ package mnt_tb_pkg;
     endfunction
   endclass
 
-  // cycle counter for the idle watchdog; any AXI handshake or APB transfer kicks it
+  // idle watchdog, kicked by every AXI handshake and APB transfer
   class mnt_watchdog;
     virtual mnt_sys_if sys;
     int bound = 200000;
@@ -1015,7 +1054,7 @@ package mnt_tb_pkg;
     endtask
   endclass
 
-  // AXI4 slave memory: random readiness and latency, ID interleaving, error ranges,
+  // AXI4 slave memory with random readiness and latency, ID interleaving, error ranges and
   // protocol checks of the master
   class mnt_axi_mem;
     virtual mnt_axi_if vif;
@@ -1082,10 +1121,20 @@ package mnt_tb_pkg;
       string text;
       text = $sformatf("%0d reads and %0d writes outstanding on the bus", rd_out, wr_out);
       foreach (rd_q[i])
-        text = {text, $sformatf(", read ID %0d %h %0d of %0d beats", rd_q[i].id, rd_q[i].addr, rd_q[i].beats,
-                                rd_q[i].len + 1)};
+      text = {
+        text,
+        $sformatf(
+            ", read ID %0d %h %0d of %0d beats",
+            rd_q[i].id,
+            rd_q[i].addr,
+            rd_q[i].beats,
+            rd_q[i].len + 1
+        )
+      };
       foreach (wr_q[i])
-        text = {text, $sformatf(", write %h %0d of %0d beats", wr_q[i].addr, wr_q[i].beats, wr_q[i].len + 1)};
+      text = {
+        text, $sformatf(", write %h %0d of %0d beats", wr_q[i].addr, wr_q[i].beats, wr_q[i].len + 1)
+      };
       if (b_q.size() != 0 || cur_bvalid) text = {text, ", write responses pending"};
       return text;
     endfunction
@@ -1114,7 +1163,8 @@ package mnt_tb_pkg;
                              bit [2:0] size, bit [1:0] burst, int max_id);
       if (len > prm::AXI_LEN_MAX - 1) error($sformatf("%s %h: len %0d above 15", ch, addr, len));
       if (size != log_n) error($sformatf("%s %h: size %0d, beat is %0d bytes", ch, addr, size, n));
-      if (burst != BURST_INCR) error($sformatf("%s %h: burst type %0d is not INCR", ch, addr, burst));
+      if (burst != BURST_INCR)
+        error($sformatf("%s %h: burst type %0d is not INCR", ch, addr, burst));
       if (addr % n != 0) error($sformatf("%s %h: not aligned to the beat", ch, addr));
       if ((addr % 4096) + (len + 1) * n > 4096)
         error($sformatf("%s %h len %0d crosses a 4 KiB boundary", ch, addr, len));
@@ -1165,7 +1215,8 @@ package mnt_tb_pkg;
       mnt_axi_burst b;
       check_addr("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, 0);
       if (wr_out >= prm::DMA_WR_OUT_MAX)
-        error($sformatf("AW %h: more than %0d writes outstanding", vif.awaddr, prm::DMA_WR_OUT_MAX));
+        error($sformatf("AW %h: more than %0d writes outstanding", vif.awaddr, prm::DMA_WR_OUT_MAX
+              ));
       b = aw_early != null ? aw_early : presented_aw();
       aw_early = null;
       b.t_valid = aw_since;
@@ -1181,7 +1232,7 @@ package mnt_tb_pkg;
       else wr_q.push_back(b);
     endfunction
 
-    // burst that takes the next W beat: oldest accepted one, else the one being presented
+    // the next W beat goes to the oldest accepted burst, else to the one being presented
     function mnt_axi_burst w_target();
       if (wr_q.size() > 0) return wr_q[0];
       if (!vif.awvalid) return null;
@@ -1192,7 +1243,7 @@ package mnt_tb_pkg;
 
     function void accept_w();
       mnt_axi_burst b;
-      mnt_axi_beat beat;
+      mnt_axi_beat  beat;
       b = w_target();
       if (b == null) begin
         error("W beat while no issued write address waits for data");
@@ -1208,13 +1259,15 @@ package mnt_tb_pkg;
       beat.t = $time;
       beat.burst = b;
       if (vif.wlast != (b.beats == b.len))
-        error($sformatf("W beat %0d of burst %h len %0d: WLAST %0d", b.beats, b.addr, b.len, vif.wlast));
+        error($sformatf(
+              "W beat %0d of burst %h len %0d: WLAST %0d", b.beats, b.addr, b.len, vif.wlast));
       if (b.resp == RESP_OKAY)
         for (int i = 0; i < n; i++) if (beat.strb[i]) mem.wr8(beat.addr + i, beat.data[8*i+:8]);
       b.beats++;
       w_count++;
       wd.kick();
-      if (trace) mnt_report::note($sformatf("W addr %h strb %h last %0d", beat.addr, beat.strb, beat.last));
+      if (trace)
+        mnt_report::note($sformatf("W addr %h strb %h last %0d", beat.addr, beat.strb, beat.last));
       foreach (observers[i]) observers[i].on_w(beat);
       if (b.accepted && b.beats == b.len + 1) begin
         void'(wr_q.pop_front());
@@ -1236,7 +1289,10 @@ package mnt_tb_pkg;
         rd_out--;
       end
       wd.kick();
-      if (trace) mnt_report::note($sformatf("R id %0d addr %h resp %0d last %0d", cur_r.id, cur_r.addr, cur_r.resp, cur_r.last));
+      if (trace)
+        mnt_report::note(
+            $sformatf(
+            "R id %0d addr %h resp %0d last %0d", cur_r.id, cur_r.addr, cur_r.resp, cur_r.last));
       foreach (observers[i]) observers[i].on_r(cur_r);
     endfunction
 
@@ -1248,7 +1304,7 @@ package mnt_tb_pkg;
       foreach (observers[i]) observers[i].on_b(cur_b);
     endfunction
 
-    // next read beat: the head burst of a ready ID, same ID in order
+    // next read beat from the head burst of a ready ID
     function void next_r();
       mnt_axi_burst cand[$];
       mnt_axi_burst pick;
@@ -1322,12 +1378,14 @@ package mnt_tb_pkg;
       // ready starvation
       r_stall = (cur_rvalid && !vif.rready) ? r_stall + 1 : 0;
       b_stall = (cur_bvalid && !vif.bready) ? b_stall + 1 : 0;
-      if (r_stall == stall_bound) error($sformatf("RREADY low for %0d cycles with RVALID high", stall_bound));
-      if (b_stall == stall_bound) error($sformatf("BREADY low for %0d cycles with BVALID high", stall_bound));
+      if (r_stall == stall_bound)
+        error($sformatf("RREADY low for %0d cycles with RVALID high", stall_bound));
+      if (b_stall == stall_bound)
+        error($sformatf("BREADY low for %0d cycles with BVALID high", stall_bound));
 
       cur_arready = rng.percent(timing.arready_pct);
       cur_awready = rng.percent(timing.awready_pct);
-      cur_wready = rng.percent(timing.wready_pct);
+      cur_wready  = rng.percent(timing.wready_pct);
       if (!cur_rvalid) next_r();
       if (!cur_bvalid) next_b();
       drive();
@@ -1351,7 +1409,7 @@ package mnt_tb_pkg;
     endtask
   endclass
 
-  // APB master; PREADY is sampled at the edge that ends each access cycle
+  // APB master that samples PREADY at the edge ending each access cycle
   class mnt_apb_drv;
     virtual mnt_apb_if vif;
     mnt_watchdog wd;
@@ -1375,8 +1433,8 @@ package mnt_tb_pkg;
     endfunction
 
     // at_once starts the setup phase now rather than at the next clock edge
-    task access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                output bit err, input bit at_once = 0);
+    task access (bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                 output bit err, input bit at_once = 0);
       lock.get(1);
       if (!at_once) @(posedge vif.clk);
       vif.psel <= 1;
@@ -1392,12 +1450,13 @@ package mnt_tb_pkg;
         if (vif.pready === 1'b1) break;
         waits++;
         if (waits == wait_bound) begin
-          mnt_report::error($sformatf("APB access to %h: no PREADY in %0d cycles", addr, wait_bound));
+          mnt_report::error($sformatf("APB access to %h: no PREADY in %0d cycles", addr, wait_bound
+                            ));
           break;
         end
       end
       rdata = vif.prdata;
-      err = vif.pslverr === 1'b1;
+      err   = vif.pslverr === 1'b1;
       vif.psel <= 0;
       vif.penable <= 0;
       if (waits != 0 && !allow_wait)
@@ -1421,7 +1480,7 @@ package mnt_tb_pkg;
     int abort_slack = 8;
 
     function new(int n, mnt_mem mem, mnt_axi_mem axi);
-      this.n = n;
+      this.n   = n;
       this.mem = mem;
       this.axi = axi;
     endfunction
@@ -1431,7 +1490,8 @@ package mnt_tb_pkg;
       by_desc[l.cfg.desc_addr] = l;
       if (!l.valid) return;
       foreach (l.model.beat_strb[a]) begin
-        if (out_owner.exists(a)) mnt_report::error($sformatf("test setup: output beat %h of two layers", a));
+        if (out_owner.exists(a))
+          mnt_report::error($sformatf("test setup: output beat %h of two layers", a));
         out_owner[a] = l;
       end
     endfunction
@@ -1447,9 +1507,13 @@ package mnt_tb_pkg;
         c = layers[i].cfg;
         if (!layers[i].valid) continue;
         if (a >= c.param_base && a < c.param_base + 2 * c.param_bytes())
-          return $sformatf(" (%s parameter table, k-group %0d)", layers[i].name, (a - c.param_base) / (9 * n));
+          return $sformatf(
+              " (%s parameter table, k-group %0d)", layers[i].name, (a - c.param_base) / (9 * n)
+          );
         if (a >= c.wgt_base && a < c.wgt_base + 2 * c.wgt_bytes())
-          return $sformatf(" (%s weights, k-group %0d)", layers[i].name, (a - c.wgt_base) / (c.passes() * n * n));
+          return $sformatf(
+              " (%s weights, k-group %0d)", layers[i].name, (a - c.wgt_base) / (c.passes() * n * n)
+          );
         if (layers[i].model.in_word.exists(a)) return $sformatf(" (%s input)", layers[i].name);
       end
       return "";
@@ -1462,7 +1526,8 @@ package mnt_tb_pkg;
       if (b.id == prm::CLIENT_DESC) begin
         a = b.addr & ~32'(prm::DESC_BYTES - 1);
         if (!by_desc.exists(a)) begin
-          mnt_report::error($sformatf("descriptor read at %h, where no descriptor was pushed", b.addr));
+          mnt_report::error($sformatf(
+                            "descriptor read at %h, where no descriptor was pushed", b.addr));
           return;
         end
         l = by_desc[a];
@@ -1471,8 +1536,11 @@ package mnt_tb_pkg;
           l.fail($sformatf("descriptor read %h len %0d runs past the descriptor", b.addr, b.len));
         if (b.addr != a) return;
         if (axi.rd_out != 1 || axi.wr_out != 0)
-          l.fail($sformatf("descriptor read with %0d reads and %0d writes still outstanding",
-                           axi.rd_out - 1, axi.wr_out));
+          l.fail($sformatf(
+                 "descriptor read with %0d reads and %0d writes still outstanding",
+                 axi.rd_out - 1,
+                 axi.wr_out
+                 ));
         if (l.started) l.fail("descriptor read a second time");
         l.started = 1;
         l.t_desc_valid = b.t_valid;
@@ -1490,19 +1558,32 @@ package mnt_tb_pkg;
       if (b.id < 4) l.reads[b.id]++;
       l.t_last = b.t_accept;
       l.t_last_ar = b.t_valid;
-      if (l.ended) l.fail($sformatf("read %h ID %0d after the layer ended%s", b.addr, b.id, describe(b.addr)));
+      if (l.ended)
+        l.fail($sformatf("read %h ID %0d after the layer ended%s", b.addr, b.id, describe(b.addr)));
       if (!l.valid) begin
-        l.fail($sformatf("read %h ID %0d after a descriptor that fails validation%s", b.addr, b.id,
-                         describe(b.addr)));
+        l.fail($sformatf(
+               "read %h ID %0d after a descriptor that fails validation%s",
+               b.addr,
+               b.id,
+               describe(
+                   b.addr
+               )
+               ));
         return;
       end
       if (l.err_seen && b.t_valid > l.t_err + abort_slack * period)
-        l.fail($sformatf("read %h ID %0d issued %0d cycles after the bus error", b.addr, b.id,
-                         (b.t_valid - l.t_err) / period));
+        l.fail($sformatf(
+               "read %h ID %0d issued %0d cycles after the bus error",
+               b.addr,
+               b.id,
+               (b.t_valid - l.t_err) / period
+               ));
       foreach (wr_open[i])
       if (wr_open[i].owner != l) begin
-        l.fail($sformatf("read %h ID %0d while a write of the previous layer awaits its response", b.addr,
-                         b.id));
+        l.fail(
+            $sformatf(
+            "read %h ID %0d while a write of the previous layer awaits its response", b.addr, b.id
+            ));
         break;
       end
       for (int i = 0; i <= b.len; i++) begin
@@ -1513,18 +1594,27 @@ package mnt_tb_pkg;
             break;
           end
           if (a < l.cfg.param_base || a >= l.cfg.param_base + l.cfg.param_bytes()) begin
-            l.fail($sformatf("parameter read %h len %0d outside the table%s", b.addr, b.len, describe(a)));
+            l.fail($sformatf(
+                   "parameter read %h len %0d outside the table%s", b.addr, b.len, describe(a)));
             break;
           end
         end else if (b.id == prm::CLIENT_WGT) begin
           if (a < l.cfg.wgt_base || a >= l.cfg.wgt_base + l.cfg.wgt_bytes()) begin
-            l.fail($sformatf("weight read %h len %0d outside the weight blob%s", b.addr, b.len, describe(a)));
+            l.fail($sformatf(
+                   "weight read %h len %0d outside the weight blob%s", b.addr, b.len, describe(a)));
             break;
           end
         end else if (b.id == prm::CLIENT_ACT) begin
           if (!l.model.in_word.exists(a)) begin
-            l.fail($sformatf("activation read %h len %0d: beat %h is no word of the input%s", b.addr, b.len,
-                             a, describe(a)));
+            l.fail($sformatf(
+                   "activation read %h len %0d: beat %h is no word of the input%s",
+                   b.addr,
+                   b.len,
+                   a,
+                   describe(
+                       a
+                   )
+                   ));
             break;
           end
         end else begin
@@ -1540,28 +1630,37 @@ package mnt_tb_pkg;
       for (int i = 0; i <= b.len; i++) begin
         a = b.addr + i * n;
         if (!out_owner.exists(a)) begin
-          mnt_report::error($sformatf("write burst %h len %0d: beat %h is outside every output", b.addr,
-                                      b.len, a));
+          mnt_report::error(
+              $sformatf("write burst %h len %0d: beat %h is outside every output", b.addr, b.len, a
+              ));
           break;
         end
         if (out_owner[a] != cur) begin
-          out_owner[a].fail($sformatf("write burst %h to this layer's output while another layer runs",
-                                      b.addr));
+          out_owner[a].fail(
+              $sformatf("write burst %h to this layer's output while another layer runs", b.addr));
           break;
         end
       end
       if (cur != null && cur.err_seen && b.t_valid > cur.t_err + abort_slack * period)
-        cur.fail($sformatf("write address %h issued %0d cycles after the bus error", b.addr,
-                           (b.t_valid - cur.t_err) / period));
+        cur.fail($sformatf(
+                 "write address %h issued %0d cycles after the bus error",
+                 b.addr,
+                 (b.t_valid - cur.t_err) / period
+                 ));
       wr_open.push_back(b);
     endfunction
 
     function string where(mnt_layer l, bit [31:0] beat);
       int p;
       p = l.model.beat_pix[beat];
-      return $sformatf("k-group %0d pixel %0d (oy %0d, ox %0d) tile %0d", p / l.model.npix,
-                       p % l.model.npix, (p % l.model.npix) / l.cfg.w_out,
-                       (p % l.model.npix) % l.cfg.w_out, l.model.beat_tile[beat]);
+      return $sformatf(
+          "k-group %0d pixel %0d (oy %0d, ox %0d) tile %0d",
+          p / l.model.npix,
+          p % l.model.npix,
+          (p % l.model.npix) / l.cfg.w_out,
+          (p % l.model.npix) % l.cfg.w_out,
+          l.model.beat_tile[beat]
+      );
     endfunction
 
     function void on_w(mnt_axi_beat beat);
@@ -1573,7 +1672,8 @@ package mnt_tb_pkg;
       a = beat.addr;
       if (!out_owner.exists(a)) begin
         if (beat.strb != 0)
-          mnt_report::error($sformatf("write beat %h strobe %h is outside every output", a, beat.strb));
+          mnt_report::error($sformatf(
+                            "write beat %h strobe %h is outside every output", a, beat.strb));
         return;
       end
       l = out_owner[a];
@@ -1583,13 +1683,16 @@ package mnt_tb_pkg;
       if (beat.strb != want)
         l.fail($sformatf("beat %h (%s): strobe %h, expected %h", a, where(l, a), beat.strb, want));
       wrong = 0;
-      diff = "";
+      diff  = "";
       for (int i = 0; i < n; i++) begin
         if (!beat.strb[i] || !l.model.exp_byte.exists(a + i)) continue;
         if (beat.data[8*i+:8] != l.model.exp_byte[a+i]) begin
           wrong++;
           if (wrong <= 4)
-            diff = {diff, $sformatf(" byte %0d: %h, expected %h;", i, beat.data[8*i+:8], l.model.exp_byte[a+i])};
+            diff = {
+              diff,
+              $sformatf(" byte %0d: %h, expected %h;", i, beat.data[8*i+:8], l.model.exp_byte[a+i])
+            };
         end else if (!is_err(beat.burst.resp)) l.written[a+i] = 1;
       end
       if (wrong != 0)
@@ -1632,12 +1735,12 @@ package mnt_tb_pkg;
       wr_open.delete();
     endfunction
 
-    // complete: every live byte written; otherwise what was written must be right
+    // a complete layer has every live byte written, otherwise what was written must be right
     function void check_image(mnt_layer l, bit complete);
       int missing, wrong, total;
       missing = 0;
-      wrong = 0;
-      total = 0;
+      wrong   = 0;
+      total   = 0;
       foreach (l.model.exp_byte[a]) begin
         total++;
         if (l.written.exists(a)) begin
@@ -1645,13 +1748,16 @@ package mnt_tb_pkg;
         end else if (complete) missing++;
       end
       mnt_report::check(missing == 0 && wrong == 0, $sformatf(
-                        "%s: output image has %0d of %0d bytes unwritten and %0d wrong", l.name, missing,
-                        total, wrong));
+                        "%s: output image has %0d of %0d bytes unwritten and %0d wrong",
+                        l.name,
+                        missing,
+                        total,
+                        wrong
+                        ));
     endfunction
   endclass
 
-  // per tile: job and verdict at the verdict port, and no output of a tile on the write
-  // channel before its verdict
+  // tile jobs and verdicts, and no output of a tile on the write channel before its verdict
   class mnt_tile_monitor extends mnt_axi_observer;
     virtual mnt_probe_if vif;
     virtual mnt_axi_if axi;
@@ -1677,8 +1783,8 @@ package mnt_tb_pkg;
     function new(virtual mnt_probe_if vif, virtual mnt_axi_if axi, mnt_scoreboard sb, int n);
       this.vif = vif;
       this.axi = axi;
-      this.sb = sb;
-      this.n = n;
+      this.sb  = sb;
+      this.n   = n;
     endfunction
 
     function void clear();
@@ -1696,7 +1802,8 @@ package mnt_tb_pkg;
     endfunction
 
     function void cfg_check(mnt_layer l, string name, int seen, int want);
-      if (seen != want) l.fail($sformatf("cmd_cfg_%s is %0d, descriptor gives %0d", name, seen, want));
+      if (seen != want)
+        l.fail($sformatf("cmd_cfg_%s is %0d, descriptor gives %0d", name, seen, want));
     endfunction
 
     function void start_layer();
@@ -1708,7 +1815,8 @@ package mnt_tb_pkg;
         return;
       end
       // an aborted layer may leave a job without a verdict
-      if ((bank_busy[0] || bank_busy[1]) && !aborted) l.fail("layer starts while a bank waits for a verdict");
+      if ((bank_busy[0] || bank_busy[1]) && !aborted)
+        l.fail("layer starts while a bank waits for a verdict");
       bank_busy[0] = 0;
       bank_busy[1] = 0;
       aborted = 0;
@@ -1736,12 +1844,16 @@ package mnt_tb_pkg;
         mnt_report::error($sformatf("%s load of k-group %0d outside a layer", what, g));
         return;
       end
-      if (active.ended) active.fail($sformatf("%s load of k-group %0d after the layer ended", what, g));
+      if (active.ended)
+        active.fail($sformatf("%s load of k-group %0d after the layer ended", what, g));
       if (!held && prev_abort_age > 0)
-        active.fail($sformatf("%s load of k-group %0d raised %0d cycles into the clean abort", what, g,
-                              prev_abort_age));
+        active.fail(
+            $sformatf(
+            "%s load of k-group %0d raised %0d cycles into the clean abort", what, g, prev_abort_age
+            ));
       if (g >= active.cfg.kg())
-        active.fail($sformatf("%s load of k-group %0d, the layer has %0d", what, g, active.cfg.kg()));
+        active.fail($sformatf("%s load of k-group %0d, the layer has %0d", what, g, active.cfg.kg()
+                    ));
       if (!raw_ok && active.cfg.raw) active.fail($sformatf("%s load in a RAW layer", what));
     endfunction
 
@@ -1756,27 +1868,40 @@ package mnt_tb_pkg;
       g = vif.job_kgroup;
       if (l.ended) l.fail($sformatf("tile job of k-group %0d after the layer ended", g));
       if (!job_held && prev_abort_age > 0)
-        l.fail($sformatf("tile job of k-group %0d raised %0d cycles into the clean abort", g, prev_abort_age));
+        l.fail($sformatf(
+               "tile job of k-group %0d raised %0d cycles into the clean abort", g, prev_abort_age
+               ));
       pix = vif.job_oy * l.cfg.w_out + vif.job_ox;
       t = pix / l.model.tile_pix;
       bank = vif.job_bank;
       if (g >= l.cfg.kg() || vif.job_oy >= l.cfg.h_out || vif.job_ox >= l.cfg.w_out ||
           pix % l.model.tile_pix != 0) begin
-        l.fail($sformatf("tile job k-group %0d origin (%0d, %0d) is no tile start", g, vif.job_oy,
-                         vif.job_ox));
+        l.fail($sformatf(
+               "tile job k-group %0d origin (%0d, %0d) is no tile start", g, vif.job_oy, vif.job_ox
+               ));
         return;
       end
       if (vif.job_pixels != l.model.tile_count(t))
-        l.fail($sformatf("tile job %0d: %0d pixels, expected %0d", l.model.tile_index(g, t),
-                         vif.job_pixels, l.model.tile_count(t)));
+        l.fail($sformatf(
+               "tile job %0d: %0d pixels, expected %0d",
+               l.model.tile_index(
+                   g, t
+               ),
+               vif.job_pixels,
+               l.model.tile_count(
+                   t
+               )
+               ));
       if (bank_busy[bank] && !aborted)
         l.fail($sformatf("tile job into bank %0d, which waits for a verdict", bank));
       if (vif.job_retry && !l.vrd_kind.exists(l.model.tile_index(g, t)))
         l.fail($sformatf("retry job for tile %0d, which has no verdict", l.model.tile_index(g, t)));
-      if (trace) mnt_report::note($sformatf("job k-group %0d tile %0d bank %0d retry %0d", g, t, bank, vif.job_retry));
-      bank_busy[bank] = 1;
+      if (trace)
+        mnt_report::note($sformatf(
+                         "job k-group %0d tile %0d bank %0d retry %0d", g, t, bank, vif.job_retry));
+      bank_busy[bank]  = 1;
       bank_layer[bank] = l;
-      bank_tile[bank] = l.model.tile_index(g, t);
+      bank_tile[bank]  = l.model.tile_index(g, t);
       bank_retry[bank] = vif.job_retry;
     endfunction
 
@@ -1798,15 +1923,22 @@ package mnt_tb_pkg;
       bank_busy[bank] = 0;
       if (l.faults.exists(tile)) want = l.model.predict(g, t, l.faults[tile], 0, full_syndromes);
       else want = l.model.predict(g, t, none, 0, full_syndromes);
-      if (trace) mnt_report::note($sformatf("verdict tile %0d bank %0d kind %0d", tile, bank, vif.vrd_kind));
+      if (trace)
+        mnt_report::note($sformatf("verdict tile %0d bank %0d kind %0d", tile, bank, vif.vrd_kind));
       seen = new();
       seen.kind = vif.vrd_kind;
       seen.lane = vif.vrd_lane;
       seen.pixel = vif.vrd_pixel;
       seen.syndrome = vif.vrd_syndrome;
       if (!seen.same(want))
-        l.fail($sformatf("tile %0d (k-group %0d, tile %0d) verdict %s, expected %s", tile, g, t,
-                         seen.str(), want.str()));
+        l.fail($sformatf(
+               "tile %0d (k-group %0d, tile %0d) verdict %s, expected %s",
+               tile,
+               g,
+               t,
+               seen.str(),
+               want.str()
+               ));
       if (l.vrd_kind.exists(tile) && !bank_retry[bank])
         l.fail($sformatf("tile %0d has a second verdict without a retry", tile));
       l.vrd_time[tile] = $time;
@@ -1820,11 +1952,13 @@ package mnt_tb_pkg;
       abort_age = vif.cmd_abort ? abort_age + 1 : 0;
       if (abort_age > abort_slack) begin
         if (axi.arvalid && !ar_held)
-          mnt_report::error($sformatf("new read address %h %0d cycles into the clean abort", axi.araddr,
-                                      abort_age));
+          mnt_report::error(
+              $sformatf("new read address %h %0d cycles into the clean abort", axi.araddr, abort_age
+              ));
         if (axi.awvalid && !aw_held)
-          mnt_report::error($sformatf("new write address %h %0d cycles into the clean abort",
-                                      axi.awaddr, abort_age));
+          mnt_report::error(
+              $sformatf(
+              "new write address %h %0d cycles into the clean abort", axi.awaddr, abort_age));
       end
       ar_held = axi.arvalid && !axi.arready;
       aw_held = axi.awvalid && !axi.awready;
@@ -1860,20 +1994,22 @@ package mnt_tb_pkg;
       if (!l.vrd_time.exists(tile) || l.vrd_time[tile] >= t)
         l.fail($sformatf("%s %h of tile %0d before the tile's verdict", what, a, tile));
       else if (l.vrd_kind[tile] == VRD_UNCORR || l.vrd_kind[tile] == VRD_CHECKER)
-        l.fail($sformatf("%s %h of tile %0d after a %s verdict", what, a, tile,
-                         kind_name(l.vrd_kind[tile])));
+        l.fail($sformatf(
+               "%s %h of tile %0d after a %s verdict", what, a, tile, kind_name(l.vrd_kind[tile])));
     endfunction
 
     function void on_aw(mnt_axi_burst b);
       bit [31:0] a;
       for (int i = 0; i <= b.len; i++) begin
         a = b.addr + i * n;
-        if (sb.out_owner.exists(a)) tile_written(sb.out_owner[a], a, b.t_valid, "write address for beat");
+        if (sb.out_owner.exists(a))
+          tile_written(sb.out_owner[a], a, b.t_valid, "write address for beat");
       end
     endfunction
 
     function void on_w(mnt_axi_beat beat);
-      if (sb.out_owner.exists(beat.addr)) tile_written(sb.out_owner[beat.addr], beat.addr, beat.t, "write beat");
+      if (sb.out_owner.exists(beat.addr))
+        tile_written(sb.out_owner[beat.addr], beat.addr, beat.t, "write beat");
     endfunction
 
     function void on_reset();
@@ -1960,7 +2096,7 @@ package mnt_tb_pkg;
       repeat (count) @(posedge sys.clk);
     endtask
 
-    // rst_ni falls and rises between clock edges; the block is out of reset two edges later
+    // rst_ni falls and rises between clock edges, and the block is out of reset two edges later
     task reset(int low = 4);
       @(negedge sys.clk);
       sys.rst_n <= 1'b0;
@@ -1971,8 +2107,8 @@ package mnt_tb_pkg;
     endtask
 
     function void after_reset();
-      ok_layers = 0;
-      err_addr = 0;
+      ok_layers  = 0;
+      err_addr   = 0;
       last_lstat = 0;
     endfunction
 
@@ -1988,15 +2124,17 @@ package mnt_tb_pkg;
       bit [31:0] unused;
       apb.access(1, addr, data, unused, err);
       if (err != exp_err)
-        mnt_report::error($sformatf("APB write of %h to %h: PSLVERR %0d, expected %0d", data, addr, err,
-                                    exp_err));
+        mnt_report::error(
+            $sformatf("APB write of %h to %h: PSLVERR %0d, expected %0d", data, addr, err, exp_err
+            ));
     endtask
 
     task expect_reg(bit [11:0] addr, bit [31:0] want, string what, bit [31:0] mask = 32'hffff_ffff);
       bit [31:0] v;
       rd(addr, v);
       mnt_report::check((v & mask) == (want & mask), $sformatf(
-                        "%s: register %h reads %h, expected %h (mask %h)", what, addr, v, want, mask));
+                        "%s: register %h reads %h, expected %h (mask %h)", what, addr, v, want, mask
+                        ));
     endtask
 
     task expect_status(bit busy, bit halted, int level, string what);
@@ -2054,12 +2192,14 @@ package mnt_tb_pkg;
       for (int k = 0; k < m.kg * n; k++) begin
         if (mode == 0 || (mode == 2 && rng.percent(60))) begin
           mult = rng.range(1, 32767);
-          sh = $clog2(est) + $clog2(mult) - 7 + rng.range(-2, 2);
+          sh   = $clog2(est) + $clog2(mult) - 7 + rng.range(-2, 2);
           if (rng.percent(20)) mult = -mult;
           if (sh < 0) sh = 0;
           bias = rng.range(-est, est);
         end else begin
-          case (rng.below(6))
+          case (rng.below(
+              6
+          ))
             0: mult = 32'h8000_0000;
             1: mult = 32'h7fff_ffff;
             2: mult = -1;
@@ -2067,7 +2207,9 @@ package mnt_tb_pkg;
             4: mult = 1;
             default: mult = rng.word();
           endcase
-          case (rng.below(7))
+          case (rng.below(
+              7
+          ))
             0: sh = 0;
             1: sh = 1;
             2: sh = 31;
@@ -2076,7 +2218,9 @@ package mnt_tb_pkg;
             5: sh = 63;
             default: sh = rng.range(0, 63);
           endcase
-          case (rng.below(4))
+          case (rng.below(
+              4
+          ))
             0: bias = 32'h8000_0000;
             1: bias = 32'h7fff_ffff;
             2: bias = 0;
@@ -2131,14 +2275,14 @@ package mnt_tb_pkg;
       return make(1, 1, 1, 1, 0, 1, 1);
     endfunction
 
-    // polls LAYER_STATUS for the layer's ID; a layer whose descriptor read failed is found by
-    // HALTED instead, because its ID is not known
+    // polls LAYER_STATUS for the layer's ID. A layer whose descriptor read failed is found by
+    // HALTED instead, because its ID is not known.
     task wait_end(mnt_layer l, output bit [31:0] lstat, output bit seen);
       longint start, bound;
       bit [31:0] st;
       start = cycle;
       bound = l.cycle_bound(axi.timing.slow());
-      seen = 0;
+      seen  = 0;
       while (cycle - start < bound) begin
         rd(REG_LAYER_STATUS, lstat);
         if (lstat[31:16] == l.cfg.layer_id && lstat != last_lstat) begin
@@ -2158,15 +2302,26 @@ package mnt_tb_pkg;
       rd(REG_LAYER_STATUS, lstat);
       l.fail($sformatf(
              "did not end within %0d cycles, STATUS %h LAYER_STATUS %h, idle dma %b act %b wgt %b rck %b acc %b out %b, %s (%s)",
-             bound, st, lstat, probe.idle[5], probe.idle[4], probe.idle[3], probe.idle[2], probe.idle[1],
-             probe.idle[0], axi.pending(), l.cfg.str()));
+             bound,
+             st,
+             lstat,
+             probe.idle[5],
+             probe.idle[4],
+             probe.idle[3],
+             probe.idle[2],
+             probe.idle[1],
+             probe.idle[0],
+             axi.pending(),
+             l.cfg.str()
+             ));
     endtask
 
-    // end-of-layer checks; the layer must be the next one to end
+    // end-of-layer checks of the next layer to end
     task finish_layer(mnt_layer l, bit [3:0] want, bit clear_irq = 1);
       bit [31:0] lstat, cycles, ea, irq, st, v;
       bit seen;
       bit desc_err;
+      string summary;
       int irq_bit;
       longint span_lo, span_hi;
       tb_time t_seen;
@@ -2180,20 +2335,34 @@ package mnt_tb_pkg;
       rd(REG_IRQ_STATUS, irq);
       rd(REG_STATUS, st);
       last_lstat = lstat;
-      mnt_report::note($sformatf("%s ended %s after %0d cycles, %0d beats written", l.name,
-                                 code_name(lstat[3:0]), cycles, l.beats));
+      summary = $sformatf(
+          "%s ended %s after %0d cycles, %0d beats written",
+          l.name,
+          code_name(
+              lstat[3:0]
+          ),
+          cycles,
+          l.beats
+      );
+      if (l.valid && !l.cfg.raw)
+        summary = {
+          summary,
+          $sformatf(", %0d of %0d bytes saturated", l.model.saturated, l.model.exp_byte.num())
+        };
+      mnt_report::note(summary);
 
       // status, client, address
       mnt_report::check(lstat[LSTAT_CODE_LSB+:LSTAT_CODE_W] == want, $sformatf(
-                        "%s: code %s, expected %s", l.name, code_name(lstat[3:0]), code_name(want)));
+                        "%s: code %s, expected %s", l.name, code_name(lstat[3:0]), code_name(want)
+                        ));
       if (!desc_err)
         mnt_report::check(lstat[31:LSTAT_LAYER_LSB] == l.cfg.layer_id, $sformatf(
                           "%s: LAYER_STATUS layer ID %0d", l.name, lstat[31:16]));
       if (want >= CODE_RD_SLVERR && want <= CODE_WR_DECERR) begin
         mnt_report::check(lstat[LSTAT_CLIENT_LSB+:LSTAT_CLIENT_W] == l.err_client, $sformatf(
                           "%s: client %0d, expected %0d", l.name, lstat[10:8], l.err_client));
-        mnt_report::check(ea == l.err_addr, $sformatf("%s: ERR_ADDR %h, expected %h", l.name, ea,
-                                                      l.err_addr));
+        mnt_report::check(ea == l.err_addr, $sformatf(
+                          "%s: ERR_ADDR %h, expected %h", l.name, ea, l.err_addr));
         err_addr = l.err_addr;
       end else begin
         mnt_report::check(lstat[LSTAT_CLIENT_LSB+:LSTAT_CLIENT_W] == 0, $sformatf(
@@ -2201,32 +2370,39 @@ package mnt_tb_pkg;
         mnt_report::check(ea == err_addr, $sformatf("%s: ERR_ADDR changed to %h", l.name, ea));
       end
 
-      // cycles from the descriptor request to the end; no read may follow the end
+      // cycles from the descriptor request to the end, and no read after it
       l.ended = 1;
       mnt_report::check(cycles > 0, $sformatf("%s: LAYER_CYCLES is 0", l.name));
       if (l.started && l.t_last_ar > l.t_desc_valid + cycles * period)
-        l.fail($sformatf("read address issued %0d cycles after the layer's end",
-                         (l.t_last_ar - l.t_desc_valid) / period - cycles));
+        l.fail($sformatf(
+               "read address issued %0d cycles after the layer's end",
+               (l.t_last_ar - l.t_desc_valid) / period - cycles
+               ));
       if (l.started) begin
         span_lo = (l.t_last - l.t_desc_valid) / period;
         span_hi = (t_seen - l.t_desc_valid) / period + 16;
         mnt_report::check(cycles >= span_lo && cycles <= span_hi, $sformatf(
-                          "%s: LAYER_CYCLES %0d outside %0d..%0d seen on the bus", l.name, cycles,
-                          span_lo, span_hi));
+                          "%s: LAYER_CYCLES %0d outside %0d..%0d seen on the bus",
+                          l.name,
+                          cycles,
+                          span_lo,
+                          span_hi
+                          ));
       end
 
       // interrupt status and queue state
       irq_bit = want == CODE_OK ? IRQ_LAYER_DONE : IRQ_LAYER_ERROR;
-      mnt_report::check(irq[irq_bit], $sformatf("%s: IRQ_STATUS %h lacks bit %0d", l.name, irq,
-                                                irq_bit));
+      mnt_report::check(irq[irq_bit], $sformatf(
+                        "%s: IRQ_STATUS %h lacks bit %0d", l.name, irq, irq_bit));
       if (clear_irq) wr(REG_IRQ_STATUS, 32'h1 << irq_bit);
       if (want != CODE_OK)
         mnt_report::check(st[STATUS_HALTED] && !st[STATUS_BUSY] && !st[STATUS_ABORTING], $sformatf(
                           "%s: STATUS %h after code %s", l.name, st, code_name(want)));
       else ok_layers++;
-      mnt_report::check(!st[STATUS_FAULT] && probe.fault === 1'b0, $sformatf("%s: fault raised", l.name));
+      mnt_report::check(!st[STATUS_FAULT] && probe.fault === 1'b0, $sformatf(
+                        "%s: fault raised", l.name));
 
-      // fault-free layer: no log entry, no correction, no retry
+      // no log entry, correction or retry in a fault-free layer
       expect_reg(REG_CNT_LAYERS, ok_layers, {l.name, ": CNT_LAYERS"});
       expect_reg(REG_LOG_STATUS, 0, {l.name, ": LOG_STATUS"});
       rd(REG_CNT_CORRECTED, v);
@@ -2234,19 +2410,24 @@ package mnt_tb_pkg;
       rd(REG_CNT_UNCORR, irq);
       rd(REG_CNT_LOG_DROPPED, ea);
       mnt_report::check((v | st | irq | ea) == 0, $sformatf(
-                        "%s: counters corrected %0d retries %0d uncorrectable %0d dropped %0d", l.name, v,
-                        st, irq, ea));
+                        "%s: counters corrected %0d retries %0d uncorrectable %0d dropped %0d",
+                        l.name,
+                        v,
+                        st,
+                        irq,
+                        ea
+                        ));
 
       // output and tiles
       if (l.valid) begin
         sb.check_image(l, want == CODE_OK);
         if (want == CODE_OK)
-          mnt_report::check(l.verdicts == l.cfg.kg() * l.cfg.tiles(), $sformatf(
-                            "%s: %0d verdicts for %0d tiles", l.name, l.verdicts,
-                            l.cfg.kg() * l.cfg.tiles()));
+          mnt_report::check(
+              l.verdicts == l.cfg.kg() * l.cfg.tiles(), $sformatf(
+              "%s: %0d verdicts for %0d tiles", l.name, l.verdicts, l.cfg.kg() * l.cfg.tiles()));
       end
-      mnt_report::check(l.errors == 0, $sformatf("%s: %0d errors on the bus or at the verdict port",
-                                                 l.name, l.errors));
+      mnt_report::check(l.errors == 0, $sformatf(
+                        "%s: %0d errors on the bus or at the verdict port", l.name, l.errors));
     endtask
 
     // a hung layer is left behind with a reset so that the next case still runs
@@ -2276,8 +2457,9 @@ package mnt_tb_pkg;
       rd(REG_IRQ_STATUS, st);
       rd(REG_IRQ_ENABLE, en);
       cycles(2);
-      mnt_report::check(probe.irq === |(st & en), $sformatf(
-                        "end of test: irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h", probe.irq, st, en));
+      mnt_report::check(
+          probe.irq === |(st & en), $sformatf(
+          "end of test: irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h", probe.irq, st, en));
       mnt_report::check(probe.fault === 1'b0, "end of test: fault_o high");
     endtask
   endclass
@@ -2312,7 +2494,7 @@ package mnt_tb_pkg;
         cfg.w_in = cfg.sp_words / 64 + 1;
       end
       14: begin
-        cfg.ksize = 1;
+        cfg.ksize   = 1;
         cfg.pad_top = 3;
       end
       15: begin
@@ -2402,6 +2584,9 @@ package mnt_tb_pkg;
 
   // the reference model against cases worked out by hand
   class mnt_model_test;
+    localparam int INT_MIN = 32'h8000_0000;
+    localparam int INT_MAX = 32'h7fff_ffff;
+
     int n;
     int sp_words;
     mnt_rng rng;
@@ -2452,8 +2637,17 @@ package mnt_tb_pkg;
       bit [7:0] got;
       got = mnt_model::requant(a, b, m, sh, relu);
       mnt_report::check($signed(got) == want, $sformatf(
-                        "requant(A %0d, b %0d, m %0d, sh %0d, relu %0d) = %0d, expected %0d", a, b, m,
-                        sh, relu, $signed(got), want));
+                        "requant(A %0d, b %0d, m %0d, sh %0d, relu %0d) = %0d, expected %0d",
+                        a,
+                        b,
+                        m,
+                        sh,
+                        relu,
+                        $signed(
+                            got
+                        ),
+                        want
+                        ));
     endfunction
 
     function void requant_cases();
@@ -2472,18 +2666,18 @@ package mnt_tb_pkg;
       rq(-5, 0, 1, 0, 1, 0);
       rq(5, 0, 1, 0, 1, 5);
       rq(-1000, 0, 1, 0, 1, 0);
-      rq(-2147483648, -1, 1, 0, 0, 127);
-      rq(2147483647, 1, -2147483648, 63, 0, 1);
-      rq(2147483647, 0, -2147483648, 63, 0, 0);
-      rq(-2147483648, 0, -2147483648, 62, 0, 1);
-      rq(-2147483648, 0, 2147483647, 62, 0, -1);
-      rq(-2147483648, 0, -2147483648, 0, 0, 127);
-      rq(1, 0, -2147483648, 32, 0, 0);
-      rq(3, 0, -2147483648, 32, 0, -1);
-      rq(3, 0, -2147483648, 33, 0, -1);
+      rq(INT_MIN, -1, 1, 0, 0, 127);
+      rq(INT_MAX, 1, INT_MIN, 63, 0, 1);
+      rq(INT_MAX, 0, INT_MIN, 63, 0, 0);
+      rq(INT_MIN, 0, INT_MIN, 62, 0, 1);
+      rq(INT_MIN, 0, INT_MAX, 62, 0, -1);
+      rq(INT_MIN, 0, INT_MIN, 0, 0, 127);
+      rq(1, 0, INT_MIN, 32, 0, 0);
+      rq(3, 0, INT_MIN, 32, 0, -1);
+      rq(3, 0, INT_MIN, 33, 0, -1);
     endfunction
 
-    // all-ones input and weights: each output counts C times its taps inside the input
+    // all-ones input and weights, each output counts C times its taps inside the input
     function void all_ones();
       mnt_layer_cfg cfg;
       mnt_model m;
@@ -2504,13 +2698,14 @@ package mnt_tb_pkg;
         if (m.acc[k*25+oy*5+ox] != cfg.c * taps_y * taps_x) bad++;
       end
       mnt_report::check(bad == 0, $sformatf("all-ones 3x3: %0d wrong accumulators", bad));
-      mnt_report::check(m.exp_byte[cfg.out_base+2*cfg.out_row+2*n] == 8'(9 * cfg.c > 127 ? 127 : 9 * cfg.c),
-                        "all-ones 3x3: centre output byte");
+      mnt_report::check(
+          m.exp_byte[cfg.out_base+2*cfg.out_row+2*n] == 8'(9 * cfg.c > 127 ? 127 : 9 * cfg.c),
+          "all-ones 3x3: centre output byte");
       mnt_report::check(m.exp_byte[cfg.out_base+1] == 8'(4 * cfg.c > 127 ? 127 : 4 * cfg.c),
                         "all-ones 3x3: corner output byte of channel 1");
     endfunction
 
-    // identity 1x1 weights in RAW mode: the output words are the input bytes
+    // identity 1x1 weights in RAW mode give the input bytes as output words
     function void identity(int s);
       mnt_layer_cfg cfg;
       mnt_model m;
@@ -2521,7 +2716,8 @@ package mnt_tb_pkg;
       zero(cfg.wgt_base, cfg.wgt_bytes());
       for (int c = 0; c < cfg.c; c++) mem.wr8(wgt_at(cfg, 0, 0, c, c), 1);
       for (int c = 0; c < cfg.c; c++)
-      for (int y = 0; y < 5; y++) for (int x = 0; x < 5; x++) mem.wr8(in_at(cfg, c, y, x), rng.byte8());
+      for (int y = 0; y < 5; y++)
+      for (int x = 0; x < 5; x++) mem.wr8(in_at(cfg, c, y, x), rng.byte8());
       m = new(cfg);
       m.build(mem);
       bad = 0;
@@ -2545,7 +2741,7 @@ package mnt_tb_pkg;
       mnt_report::check(strb_bad == 0, "identity 1x1 RAW: write strobes of the last k-group");
     endfunction
 
-    // one weight and one input byte place one value; bias, multiplier and shift of one channel
+    // one weight and one input byte place one value, scaled by the parameters of one channel
     function void single_tap();
       mnt_layer_cfg cfg;
       mnt_model m;
@@ -2565,11 +2761,15 @@ package mnt_tb_pkg;
       for (int k = 0; k < cfg.k; k++)
       for (int p = 0; p < 16; p++) if (!(k == n && p == 2 * 4 + 2) && m.acc[k*16+p] != 0) others++;
       mnt_report::check(m.acc[n*16+2*4+2] == 5 && others == 0, $sformatf(
-                        "single tap: A = %0d at the tap, %0d other nonzero", m.acc[n*16+10], others));
+                        "single tap: A = %0d at the tap, %0d other nonzero", m.acc[n*16+10], others
+                        ));
       a = cfg.out_base + cfg.out_plane + 2 * cfg.out_row + 2 * n;
-      mnt_report::check(m.exp_byte[a] == 8'd23 && m.exp_byte[cfg.out_base+cfg.out_plane] == 8'd15, $sformatf(
-                        "single tap: outputs %0d and %0d, expected 23 and 15", m.exp_byte[a],
-                        m.exp_byte[cfg.out_base+cfg.out_plane]));
+      mnt_report::check(m.exp_byte[a] == 8'd23 && m.exp_byte[cfg.out_base+cfg.out_plane] == 8'd15,
+                        $sformatf(
+                        "single tap: outputs %0d and %0d, expected 23 and 15",
+                        m.exp_byte[a],
+                        m.exp_byte[cfg.out_base+cfg.out_plane]
+                        ));
       mnt_report::check(!m.exp_byte.exists(a + 1), "single tap: channel K has an expected byte");
     endfunction
 
@@ -2579,14 +2779,16 @@ package mnt_tb_pkg;
       cfg = new(n, sp_words);
       cfg.set_conv(1, 2 * n + 1, 1, 1, 0, 2, 8 * n + 11);
       m = new(cfg);
-      mnt_report::check(cfg.tiles() == 3 && m.tile_count(0) == 8 * n && m.tile_count(2) == 22 &&
-                        m.tile_index(1, 2) == 5 && m.tile_of(8 * n) == 1 && cfg.kg() == 3, "tiling counts");
+      mnt_report::check(cfg.tiles() == 3 && m.tile_count(0) == 8 * n && m.tile_count(2
+                        ) == 22 && m.tile_index(1, 2) == 5 && m.tile_of(8 * n
+                        ) == 1 && cfg.kg() == 3, "tiling counts");
     endfunction
 
     function void verdict_is(mnt_verdict v, bit [2:0] kind, int lane, int pixel, int syndrome,
                              string what);
-      mnt_report::check(v.kind == kind && v.lane == lane && v.pixel == pixel && v.syndrome == syndrome,
-                        $sformatf("%s: %s", what, v.str()));
+      mnt_report::check(
+          v.kind == kind && v.lane == lane && v.pixel == pixel && v.syndrome == syndrome, $sformatf(
+          "%s: %s", what, v.str()));
     endfunction
 
     function void checks();
@@ -2603,7 +2805,8 @@ package mnt_tb_pkg;
       bit [31:0] noise;
       cfg = layer(n + 1, n + 3, 3, 1, 1, 5, 5);
       for (int c = 0; c < cfg.c; c++)
-      for (int y = 0; y < 5; y++) for (int x = 0; x < 5; x++) mem.wr8(in_at(cfg, c, y, x), rng.byte8());
+      for (int y = 0; y < 5; y++)
+      for (int x = 0; x < 5; x++) mem.wr8(in_at(cfg, c, y, x), rng.byte8());
       for (int i = 0; i < cfg.wgt_bytes(); i++) mem.wr8(cfg.wgt_base + i, rng.byte8());
       m = new(cfg);
       m.build(mem);
@@ -2653,9 +2856,10 @@ package mnt_tb_pkg;
       // log entry fields
       v = m.predict(1, 0, one, 0, 0);
       m.log_entry(v, 1, 0, 1, entry);
-      mnt_report::check(entry[0] == (32'd7 | ((n + 5) << 16)) && entry[1] == (32'd1 | (32'd1 << 27) |
-                        (32'd1 << 28)) && entry[2] == 3 && entry[3] == 32'hffff_ffff, $sformatf(
-                        "log entry %h %h %h %h", entry[0], entry[1], entry[2], entry[3]));
+      mnt_report::check(
+          entry[0] == (32'd7 | ((n + 5) << 16)) && entry[1] == (32'd1 | (32'd1 << 27) |
+                        (32'd1 << 28)) && entry[2] == 3 && entry[3] == 32'hffff_ffff,
+          $sformatf("log entry %h %h %h %h", entry[0], entry[1], entry[2], entry[3]));
     endfunction
 
     function void validation();
@@ -2669,7 +2873,8 @@ package mnt_tb_pkg;
         name = i < 0 ? "valid 1x1" : bad_case(i, cfg);
         cfg.noise = 1;
         cfg.pack(words, noise);
-        mnt_report::check(desc_valid(words, n, sp_words) == (i < 0), $sformatf("validation of %s", name));
+        mnt_report::check(desc_valid(words, n, sp_words) == (i < 0), $sformatf(
+                          "validation of %s", name));
       end
       for (int i = 0; i < EDGE_CASES; i++) begin
         cfg = new(n, sp_words);
@@ -2677,7 +2882,8 @@ package mnt_tb_pkg;
         cfg.layer_id = 9;
         cfg.place(alloc, rng);
         cfg.pack(words, noise);
-        mnt_report::check(desc_valid(words, n, sp_words), $sformatf("validation of legal %s", name));
+        mnt_report::check(desc_valid(words, n, sp_words), $sformatf("validation of legal %s", name
+                          ));
       end
     endfunction
 
@@ -2707,7 +2913,8 @@ package mnt_tb_pkg;
 
     task irq_level(bit want, string what);
       cycles(2);
-      mnt_report::check(probe.irq === want, $sformatf("%s: irq_o %b, expected %b", what, probe.irq, want));
+      mnt_report::check(probe.irq === want, $sformatf(
+                        "%s: irq_o %b, expected %b", what, probe.irq, want));
     endtask
 
     task wait_beats(mnt_layer l, int count, int bound = 200000);
@@ -2721,10 +2928,26 @@ package mnt_tb_pkg;
     // every register at its reset value
     task reset_values(string what, bit [31:0] irq_en = 0);
       bit [11:0] zero_regs[$];
-      zero_regs = '{REG_CTRL, REG_STATUS, REG_QUEUE_PUSH, REG_IRQ_STATUS, REG_LAYER_STATUS,
-                    REG_ERR_ADDR, REG_LAYER_CYCLES, REG_CNT_LAYERS, REG_CNT_CORRECTED,
-                    REG_CNT_RETRIES, REG_CNT_UNCORR, REG_CNT_LOG_DROPPED, REG_LOG_STATUS,
-                    REG_LOG_POP, REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2, REG_LOG_ENTRY3};
+      zero_regs = '{
+          REG_CTRL,
+          REG_STATUS,
+          REG_QUEUE_PUSH,
+          REG_IRQ_STATUS,
+          REG_LAYER_STATUS,
+          REG_ERR_ADDR,
+          REG_LAYER_CYCLES,
+          REG_CNT_LAYERS,
+          REG_CNT_CORRECTED,
+          REG_CNT_RETRIES,
+          REG_CNT_UNCORR,
+          REG_CNT_LOG_DROPPED,
+          REG_LOG_STATUS,
+          REG_LOG_POP,
+          REG_LOG_ENTRY0,
+          REG_LOG_ENTRY1,
+          REG_LOG_ENTRY2,
+          REG_LOG_ENTRY3
+      };
       expect_reg(REG_ID, {ID_MAGIC, ID_VERSION, 8'(n)}, {what, ", ID"});
       foreach (zero_regs[i]) expect_reg(zero_regs[i], 0, what);
       expect_reg(REG_IRQ_ENABLE, irq_en, {what, ", IRQ_ENABLE"});
@@ -2741,10 +2964,23 @@ package mnt_tb_pkg;
       mnt_layer c;
       mnt_layer_cfg cfg;
       int ar_before;
-      read_only = '{REG_ID, REG_STATUS, REG_LAYER_STATUS, REG_ERR_ADDR, REG_LAYER_CYCLES,
-                    REG_CNT_LAYERS, REG_CNT_CORRECTED, REG_CNT_RETRIES, REG_CNT_UNCORR,
-                    REG_CNT_LOG_DROPPED, REG_LOG_STATUS, REG_LOG_ENTRY0, REG_LOG_ENTRY1,
-                    REG_LOG_ENTRY2, REG_LOG_ENTRY3};
+      read_only = '{
+          REG_ID,
+          REG_STATUS,
+          REG_LAYER_STATUS,
+          REG_ERR_ADDR,
+          REG_LAYER_CYCLES,
+          REG_CNT_LAYERS,
+          REG_CNT_CORRECTED,
+          REG_CNT_RETRIES,
+          REG_CNT_UNCORR,
+          REG_CNT_LOG_DROPPED,
+          REG_LOG_STATUS,
+          REG_LOG_ENTRY0,
+          REG_LOG_ENTRY1,
+          REG_LOG_ENTRY2,
+          REG_LOG_ENTRY3
+      };
       unmapped = '{12'h038, 12'h03C, 12'h058, 12'h05C, 12'h0FC, 12'h100, 12'h400, 12'hFFC};
 
       // reset values, unmapped addresses, writes that must be ignored
@@ -2756,7 +2992,8 @@ package mnt_tb_pkg;
       wr(REG_CTRL, 32'hffff_ffff);
       reset_values("after writes to read-only and unmapped addresses");
       foreach (unmapped[i]) expect_reg(unmapped[i], 0, "unmapped address after a write");
-      mnt_report::check(probe.fault === 1'b0 && probe.irq === 1'b0, "fault_o or irq_o high after reset");
+      mnt_report::check(probe.fault === 1'b0 && probe.irq === 1'b0,
+                        "fault_o or irq_o high after reset");
 
       // IRQ_ENABLE holds bits 3:0, address bits 1:0 are ignored
       wr(REG_IRQ_ENABLE, 32'hffff_ffff);
@@ -2807,7 +3044,8 @@ package mnt_tb_pkg;
       wr(REG_IRQ_STATUS, 0);
       expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_LAYER_ERROR, "IRQ_STATUS written with 0");
       wr(REG_IRQ_STATUS, ~(32'h1 << IRQ_LAYER_ERROR));
-      expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_LAYER_ERROR, "IRQ_STATUS written with the other bits");
+      expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_LAYER_ERROR,
+                 "IRQ_STATUS written with the other bits");
       irq_level(1, "after W1C of other bits");
       wr(REG_IRQ_STATUS, 32'h1 << IRQ_LAYER_ERROR);
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after W1C");
@@ -2914,7 +3152,7 @@ package mnt_tb_pkg;
       end_checks();
     endtask
 
-    // each broken rule, then the queued layer behind it after RESUME; then legal edge layers
+    // each broken rule with a queued layer behind it, then legal edge layers
     task test_reject();
       mnt_layer_cfg cfg;
       mnt_layer bad;
@@ -2975,43 +3213,47 @@ package mnt_tb_pkg;
       set_irq_enable(4'h3);
       h = n == 8 ? 10 : 8;
       for (int client = 0; client <= prm::CLIENT_WRITE; client++)
-      for (int kind = 0; kind < 2; kind++) begin
-        resp = kind == 0 ? RESP_SLVERR : RESP_DECERR;
-        e = make(n + 1, n + 1, 3, 1, 1, h, h);
-        g = tiny();
-        m = e.model;
-        last = (e.cfg.tiles() - 1) * m.tile_pix;
-        case (client)
-          prm::CLIENT_DESC: lo = e.cfg.desc_addr;
-          prm::CLIENT_PARAM: lo = e.cfg.param_base + 9 * n;
-          prm::CLIENT_WGT: lo = m.wgt_addr(1, 1, 0, n);
-          prm::CLIENT_ACT: lo = m.in_addr(n, h - 1, h - 1) & ~32'(n - 1);
-          default: lo = m.out_addr(n, last / h, last % h);
-        endcase
-        if (client == prm::CLIENT_WRITE) want = kind == 0 ? CODE_WR_SLVERR : CODE_WR_DECERR;
-        else want = kind == 0 ? CODE_RD_SLVERR : CODE_RD_DECERR;
-        e.name = $sformatf("%s (%s on client %0d at %h)", e.name, code_name(want), client, lo);
-        range = new(lo, lo + (client == prm::CLIENT_DESC ? prm::DESC_BYTES : n),
-                    client == prm::CLIENT_WRITE, resp);
-        axi.err_ranges.push_back(range);
-        push(e);
-        push(g);
-        finish_layer(e, want);
-        if (hung) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          resp = kind == 0 ? RESP_SLVERR : RESP_DECERR;
+          e = make(n + 1, n + 1, 3, 1, 1, h, h);
+          g = tiny();
+          m = e.model;
+          last = (e.cfg.tiles() - 1) * m.tile_pix;
+          case (client)
+            prm::CLIENT_DESC: lo = e.cfg.desc_addr;
+            prm::CLIENT_PARAM: lo = e.cfg.param_base + 9 * n;
+            prm::CLIENT_WGT: lo = m.wgt_addr(1, 1, 0, n);
+            prm::CLIENT_ACT: lo = m.in_addr(n, h - 1, h - 1) & ~32'(n - 1);
+            default: lo = m.out_addr(n, last / h, last % h);
+          endcase
+          if (client == prm::CLIENT_WRITE) want = kind == 0 ? CODE_WR_SLVERR : CODE_WR_DECERR;
+          else want = kind == 0 ? CODE_RD_SLVERR : CODE_RD_DECERR;
+          e.name = $sformatf("%s (%s on client %0d at %h)", e.name, code_name(want), client, lo);
+          range = new(
+              lo,
+              lo + (client == prm::CLIENT_DESC ? prm::DESC_BYTES : n),
+              client == prm::CLIENT_WRITE,
+              resp
+          );
+          axi.err_ranges.push_back(range);
+          push(e);
+          push(g);
+          finish_layer(e, want);
+          if (hung) begin
+            axi.err_ranges.delete();
+            recover();
+            continue;
+          end
+          mnt_report::check(e.err_seen && e.err_code == want && e.err_client == client, $sformatf(
+                            "%s: the injected error did not reach the engine first", e.name));
+          cycles(20);
+          expect_status(0, 1, 1, {e.name, ", queue halted"});
+          mnt_report::check(!g.started, {e.name, ": next layer ran before RESUME"});
           axi.err_ranges.delete();
+          wr(REG_CTRL, 32'h1 << CTRL_RESUME);
+          finish_layer(g, CODE_OK);
           recover();
-          continue;
         end
-        mnt_report::check(e.err_seen && e.err_code == want && e.err_client == client, $sformatf(
-                          "%s: the injected error did not reach the engine first", e.name));
-        cycles(20);
-        expect_status(0, 1, 1, {e.name, ", queue halted"});
-        mnt_report::check(!g.started, {e.name, ": next layer ran before RESUME"});
-        axi.err_ranges.delete();
-        wr(REG_CTRL, 32'h1 << CTRL_RESUME);
-        finish_layer(g, CODE_OK);
-        recover();
-      end
       end_checks();
     endtask
 
@@ -3057,6 +3299,20 @@ package mnt_tb_pkg;
       wr(REG_CTRL, 32'h1 << CTRL_RESUME);
       finish_layer(b, CODE_OK);
 
+      // abort at random points of a layer of nine tiles or more
+      for (int i = 0; i < 3; i++) begin
+        a = make(n + 1, 2 * n + 3, 3, 1, 1, h, h);
+        b = tiny();
+        push(a);
+        push(b);
+        wait_started(a);
+        cycles(rng.range(20, 1500));
+        wr(REG_CTRL, 32'h1 << CTRL_ABORT);
+        finish_layer(a, CODE_ABORTED);
+        wr(REG_CTRL, 32'h1 << CTRL_RESUME);
+        finish_layer(b, CODE_OK);
+      end
+
       // abort while idle is ignored
       rd(REG_LAYER_STATUS, lstat);
       wr(REG_CTRL, 32'h1 << CTRL_ABORT);
@@ -3097,7 +3353,9 @@ package mnt_tb_pkg;
       apb.allow_wait = 0;
       mnt_report::check(apb.waits == 1 && !err, $sformatf(
                         "APB write started at the release: %0d wait states (expected 1), PSLVERR %0d",
-                        apb.waits, err));
+                        apb.waits,
+                        err
+                        ));
       after_reset();
       irq_enable = 4'h3;
       reset_values("after a reset in mid-layer", 32'h3);

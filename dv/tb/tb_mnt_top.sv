@@ -3,7 +3,7 @@ module tb;
 
   parameter integer N = 8;
 
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -91,7 +91,9 @@ module tb;
   assign probe.cfg_w_in = dut.cmd_cfg_w_in;
   assign probe.cfg_h_out = dut.cmd_cfg_h_out;
   assign probe.cfg_w_out = dut.cmd_cfg_w_out;
-  assign probe.idle = {dut.dma_idle, dut.act_idle, dut.wgt_idle, dut.rck_idle, dut.acc_idle, dut.out_idle};
+  assign probe.idle = {
+    dut.dma_idle, dut.act_idle, dut.wgt_idle, dut.rck_idle, dut.acc_idle, dut.out_idle
+  };
   assign probe.wload_valid = dut.cmd_wgt_load_valid;
   assign probe.wload_ready = dut.wgt_cmd_load_ready;
   assign probe.wload_kgroup = dut.cmd_wgt_load_kgroup;
@@ -114,7 +116,7 @@ module tb;
   assign probe.vrd_pixel = 8'(dut.acc_cmd_vrd_pixel);
   assign probe.vrd_syndrome = dut.acc_cmd_vrd_syndrome;
 
-  // cycles since rst_ni rose; the block leaves reset at the second edge
+  // edges since rst_ni rose, the block leaves reset at the second
   logic reset_seen = 1'b0;
   logic [1:0] since_release;
   always @(negedge sys.rst_n) reset_seen <= 1'b1;
@@ -135,28 +137,43 @@ module tb;
   assert property (@(negedge clk) reset_seen && !sys.rst_n |-> quiet)
   else $error("port active while rst_ni is low");
 
-  // handshake stability of the master; the release term keeps a reset in mid-handshake quiet
+  // handshake stability of the master, quiet across a reset in mid-handshake
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
       running && axi.arvalid && !axi.arready |=> !running || axi.arvalid &&
-      $stable({axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst}))
+      $stable(
+      {axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst}
+  ))
   else $error("AR dropped or changed before ARREADY");
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
       running && axi.awvalid && !axi.awready |=> !running || axi.awvalid &&
-      $stable({axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst}))
+      $stable(
+      {axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst}
+  ))
   else $error("AW dropped or changed before AWREADY");
   a_w_stable :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
       running && axi.wvalid && !axi.wready |=> !running || axi.wvalid &&
-      $stable({wdata, wstrb, axi.wlast}))
+      $stable(
+      {wdata, wstrb, axi.wlast}
+  ))
   else $error("W dropped or changed before WREADY");
 
   // known levels once out of reset
   a_known :
-  assert property (@(posedge clk) running |->
-      !$isunknown({apb.pready, axi.arvalid, axi.awvalid, axi.wvalid, axi.rready, axi.bready,
-                   probe.irq, probe.fault}))
+  assert property (@(posedge clk) running |-> !$isunknown(
+      {
+        apb.pready,
+        axi.arvalid,
+        axi.awvalid,
+        axi.wvalid,
+        axi.rready,
+        axi.bready,
+        probe.irq,
+        probe.fault
+      }
+  ))
   else $error("X on a control output");
 
   // fault_o stays low unless a test injects faults

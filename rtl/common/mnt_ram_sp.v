@@ -11,47 +11,81 @@ module mnt_ram_sp #(
 );
 
 `ifdef MNT_MACROS
+  // macro shape: rows and width of one macro, chosen from the platform's single-port set
   localparam integer ADDR_W = $clog2(DEPTH);
+  localparam integer MACRO_KIND = (WIDTH == 256 && DEPTH % 256 == 0) ? 1 :
+      (WIDTH == 64 && DEPTH % 128 == 0) ? 2 : (WIDTH <= 39 && DEPTH == 2048) ? 3 :
+      (WIDTH <= 32 && DEPTH % 256 == 0) ? 4 : 0;
+  localparam integer MACRO_ROWS = (MACRO_KIND == 1) ? 256 : (MACRO_KIND == 2) ? 128 :
+      (MACRO_KIND == 3) ? 2048 : 256;
+  localparam integer MACRO_W = (MACRO_KIND == 1) ? 256 : (MACRO_KIND == 2) ? 64 :
+      (MACRO_KIND == 3) ? 39 : 32;
+  localparam integer ROW_W = $clog2(MACRO_ROWS);
+  localparam integer PARTS = DEPTH / MACRO_ROWS;
+  localparam integer SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
 
   generate
-    if (WIDTH == 256 && DEPTH % 256 == 0) begin : g_macro_256x256
-      localparam integer PARTS = DEPTH / 256;
-      localparam integer SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
-      wire [WIDTH-1:0] part_rdata[0:PARTS-1];
+    if (MACRO_KIND != 0) begin : g_macros
+      wire [MACRO_W-1:0] part_rdata[0:PARTS-1];
+      wire [MACRO_W-1:0] macro_wdata = {{(MACRO_W - WIDTH) {1'b0}}, wdata_i};
+      wire [SEL_W-1:0] part_sel;
       reg [SEL_W-1:0] sel_q;
       genvar part;
-      for (part = 0; part < PARTS; part = part + 1) begin : g_part
-        wire part_en = en_i && ((PARTS == 1) || (addr_i[ADDR_W-1:8] == part));
-        fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (part_en),
-            .we_in  (we_i),
-            .addr_in(addr_i[7:0]),
-            .wd_in  (wdata_i),
-            .rd_out (part_rdata[part])
-        );
-      end
+
       if (PARTS > 1) begin : g_sel
-        always @(posedge clk_i) begin
-          if (en_i) begin
-            sel_q <= addr_i[ADDR_W-1:8];
-          end
-        end
-        assign rdata_o = part_rdata[sel_q];
+        assign part_sel = addr_i[ADDR_W-1:ROW_W];
       end else begin : g_one
-        assign rdata_o = part_rdata[0];
+        assign part_sel = {SEL_W{1'b0}};
       end
-    end else if (WIDTH <= 39 && DEPTH == 2048) begin : g_macro_2048x39
-      wire [38:0] macro_rdata;
-      fakeram7_2048x39 u_macro (
-          .clk    (clk_i),
-          .ce_in  (en_i),
-          .we_in  (we_i),
-          .addr_in(addr_i),
-          .wd_in  ({{(39 - WIDTH) {1'b0}}, wdata_i}),
-          .rd_out (macro_rdata)
-      );
-      assign rdata_o = macro_rdata[WIDTH-1:0];
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        wire part_en = en_i && (part_sel == part);
+        if (MACRO_KIND == 1) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (part_en),
+              .we_in  (we_i),
+              .addr_in(addr_i[ROW_W-1:0]),
+              .wd_in  (macro_wdata),
+              .rd_out (part_rdata[part])
+          );
+        end else if (MACRO_KIND == 2) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (part_en),
+              .we_in  (we_i),
+              .addr_in(addr_i[ROW_W-1:0]),
+              .wd_in  (macro_wdata),
+              .rd_out (part_rdata[part])
+          );
+        end else if (MACRO_KIND == 3) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (part_en),
+              .we_in  (we_i),
+              .addr_in(addr_i[ROW_W-1:0]),
+              .wd_in  (macro_wdata),
+              .rd_out (part_rdata[part])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (part_en),
+              .we_in  (we_i),
+              .addr_in(addr_i[ROW_W-1:0]),
+              .wd_in  (macro_wdata),
+              .rd_out (part_rdata[part])
+          );
+        end
+      end
+
+      always @(posedge clk_i) begin
+        if (en_i) begin
+          sel_q <= part_sel;
+        end
+      end
+
+      assign rdata_o = part_rdata[sel_q][WIDTH-1:0];
     end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
