@@ -221,14 +221,14 @@ A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYC
      - UNCORRECTABLE
      - a tile failed its checks twice
 
-For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error of a layer is recorded. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
+LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error of a layer is recorded. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
 
 CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes every address from the queue and does not affect a running layer. CTRL.RESUME clears HALTED. CTRL.FAULT_CLR sets ``fault_o`` low. Several bits may be written at once, and each takes effect.
 
 Clean abort
 ~~~~~~~~~~~
 
-A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
+A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address later than 8 cycles after the access phase of the ABORT write or the error response, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
 
 Layer descriptor
 ----------------
@@ -349,7 +349,7 @@ A word is N bytes, one AXI beat. Tensors are channel-blocked: a word holds N cha
    * - multiplier of k
      - ``PARAM_BASE + 9N·g + 4N + 4·(k mod N)``, INT32
    * - shift of k
-     - ``PARAM_BASE + 9N·g + 8N + (k mod N)``, bits 5:0, 0 to 63
+     - ``PARAM_BASE + 9N·g + 8N + (k mod N)``, bits 5:0, 0 to 63, bits 7:6 ignored
    * - INT8 output, channel k at (oy, ox)
      - ``OUT_BASE + g·OUT_PLANE + oy·OUT_ROW + ox·N + (k mod N)``
    * - INT32 output (RAW), channel k at (oy, ox)
@@ -492,7 +492,7 @@ Requests that meet
 AXI master
 ----------
 
-Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for a few cycles of local conflicts. A write address is issued only when all of its burst's data is ready, so WVALID follows AWVALID without waiting on the engine. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
+Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for local conflicts of at most 64 consecutive cycles. The engine reads only the descriptor, the parameter tables of the layer's k-groups, the weight blob and the words of the input pixels, so it never reads the gap between input rows or planes. A write address is issued only when all of its burst's data is ready, so WVALID follows AWVALID without waiting on the engine. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
 
 Utilization
 -----------
