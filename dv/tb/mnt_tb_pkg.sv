@@ -2899,6 +2899,11 @@ package mnt_tb_pkg;
     endfunction
   endclass
 
+  // classes of the test extensions
+`include "ext/fault_classes.svh"
+`include "ext/cases_classes.svh"
+`include "ext/perf_classes.svh"
+
   class mnt_tests extends mnt_env;
 
     function new(int n, int sp_words, int seed, virtual mnt_sys_if sys, virtual mnt_apb_if apb_vif,
@@ -3369,6 +3374,11 @@ package mnt_tb_pkg;
       finish_layer(a, CODE_OK);
       end_checks();
     endtask
+
+    // tests of the extensions
+`include "ext/fault_tests.svh"
+`include "ext/cases_tests.svh"
+`include "ext/perf_tests.svh"
 
     task run(string test);
       mnt_model_test model;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 -f rtl/mnt_top.f
 dv/tb/mnt_tb_if.sv
 dv/tb/mnt_tb_pkg.sv
