@@ -13,6 +13,7 @@ module mnt_ram_1r1w #(
 
 `ifdef MNT_MACROS
   localparam integer ADDR_W = $clog2(DEPTH);
+  localparam integer FLOP_BITS_MAX = 4096;
 
   generate
     if (WIDTH == 32 && DEPTH == 256) begin : g_macro_128x64
@@ -37,17 +38,25 @@ module mnt_ram_1r1w #(
       end
       assign rdata_o = half_q ? macro_rdata[63:32] : macro_rdata[31:0];
     end else begin : g_flops
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
-      always @(posedge clk_i) begin
-        if (we_i) begin
-          mem[waddr_i] <= wdata_i;
+      // column slices keep every flop array within the synthesis memory limit
+      localparam integer SLICE_W = (FLOP_BITS_MAX / DEPTH < WIDTH) ? FLOP_BITS_MAX / DEPTH : WIDTH;
+      localparam integer SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+      genvar slice;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        localparam integer LOW = slice * SLICE_W;
+        localparam integer BITS = (WIDTH - LOW < SLICE_W) ? WIDTH - LOW : SLICE_W;
+        reg [BITS-1:0] mem[0:DEPTH-1];
+        reg [BITS-1:0] rdata_q;
+        always @(posedge clk_i) begin
+          if (we_i) begin
+            mem[waddr_i] <= wdata_i[LOW+:BITS];
+          end
+          if (re_i) begin
+            rdata_q <= mem[raddr_i];
+          end
         end
-        if (re_i) begin
-          rdata_q <= mem[raddr_i];
-        end
+        assign rdata_o[LOW+:BITS] = rdata_q;
       end
-      assign rdata_o = rdata_q;
     end
   endgenerate
 `else

@@ -13,6 +13,7 @@ module mnt_ram_sp #(
 `ifdef MNT_MACROS
   // macro shape: rows and width of one macro, chosen from the platform's single-port set
   localparam integer ADDR_W = $clog2(DEPTH);
+  localparam integer FLOP_BITS_MAX = 4096;
   localparam integer MACRO_KIND = (WIDTH == 256 && DEPTH % 256 == 0) ? 1 :
       (WIDTH == 64 && DEPTH % 128 == 0) ? 2 : (WIDTH <= 39 && DEPTH == 2048) ? 3 :
       (WIDTH <= 32 && DEPTH % 256 == 0) ? 4 : 0;
@@ -85,20 +86,32 @@ module mnt_ram_sp #(
         end
       end
 
-      assign rdata_o = part_rdata[sel_q][WIDTH-1:0];
+      if (PARTS > 1) begin : g_mux
+        assign rdata_o = part_rdata[sel_q][WIDTH-1:0];
+      end else begin : g_direct
+        assign rdata_o = part_rdata[0][WIDTH-1:0];
+      end
     end else begin : g_flops
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
-      always @(posedge clk_i) begin
-        if (en_i) begin
-          if (we_i) begin
-            mem[addr_i] <= wdata_i;
-          end else begin
-            rdata_q <= mem[addr_i];
+      // column slices keep every flop array within the synthesis memory limit
+      localparam integer SLICE_W = (FLOP_BITS_MAX / DEPTH < WIDTH) ? FLOP_BITS_MAX / DEPTH : WIDTH;
+      localparam integer SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+      genvar slice;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        localparam integer LOW = slice * SLICE_W;
+        localparam integer BITS = (WIDTH - LOW < SLICE_W) ? WIDTH - LOW : SLICE_W;
+        reg [BITS-1:0] mem[0:DEPTH-1];
+        reg [BITS-1:0] rdata_q;
+        always @(posedge clk_i) begin
+          if (en_i) begin
+            if (we_i) begin
+              mem[addr_i] <= wdata_i[LOW+:BITS];
+            end else begin
+              rdata_q <= mem[addr_i];
+            end
           end
         end
+        assign rdata_o[LOW+:BITS] = rdata_q;
       end
-      assign rdata_o = rdata_q;
     end
   endgenerate
 `else
