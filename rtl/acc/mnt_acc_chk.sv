@@ -40,7 +40,7 @@ module mnt_acc_chk #(
     input logic [N:0] fin_valid,
     input logic [N:0] fin_last,
     input logic       check_fin_bank,
-    input logic       ref_load,
+    input logic       snap_read,
     input logic       fix_wr_en,
     input logic       fix_bank,
     input logic       eval_busy_q,
@@ -55,13 +55,22 @@ module mnt_acc_chk #(
 
   localparam int REF_LAT_MAX = 20;
 
+  // nothing is checked before the first reset
+  logic reset_seen;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (rst_ni === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire checking = (reset_seen === 1'b1) && (rst_ni === 1'b1);
+
   wire vrd_take = acc_cmd_vrd_valid_o && cmd_acc_vrd_ready_i;
   wire ref_take = rck_acc_valid_i && acc_rck_ready_o && !cmd_abort_i;
   wire head = arr_acc_valid_i && arr_acc_pass_first_i;
 
   // verdict handshake, payload held until taken unless the layer aborts
   property p_vrd_hold;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_cmd_vrd_valid_o && !cmd_acc_vrd_ready_i && !cmd_abort_i |=>
         acc_cmd_vrd_valid_o && $stable(
         acc_cmd_vrd_bank_o
@@ -80,7 +89,7 @@ module mnt_acc_chk #(
 
   // row reference handshake from the row checker
   property p_ref_hold;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     rck_acc_valid_i && !acc_rck_ready_o && !cmd_abort_i |=>
         rck_acc_valid_i && $stable(
         rck_acc_bank_i
@@ -93,14 +102,14 @@ module mnt_acc_chk #(
 
   // verdict kinds and the fields each kind gives
   property p_kind_legal;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_cmd_vrd_valid_o |-> acc_cmd_vrd_kind_o <= VRD_CHECKER;
   endproperty
   a_kind_legal :
   assert property (p_kind_legal);
 
   property p_clean_fields;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_CLEAN |->
         acc_cmd_vrd_lane_o == 0 && acc_cmd_vrd_pixel_o == 0 && acc_cmd_vrd_syndrome_o == 0;
   endproperty
@@ -108,7 +117,7 @@ module mnt_acc_chk #(
   assert property (p_clean_fields);
 
   property p_checker_fields;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_CHECKER |->
         acc_cmd_vrd_lane_o == 0 && acc_cmd_vrd_pixel_o == 0 && acc_cmd_vrd_syndrome_o != 0 &&
         (acc_cmd_vrd_syndrome_o >> CHK_SRC_W) == 0;
@@ -117,7 +126,7 @@ module mnt_acc_chk #(
   assert property (p_checker_fields);
 
   property p_check_fields;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_cmd_vrd_valid_o && (acc_cmd_vrd_kind_o == VRD_CORRECTED || acc_cmd_vrd_kind_o == VRD_ROW_CHECK ||
         acc_cmd_vrd_kind_o == VRD_COL_CHECK || acc_cmd_vrd_kind_o == VRD_UNCORR) |->
         acc_cmd_vrd_syndrome_o != 0 &&
@@ -167,27 +176,27 @@ module mnt_acc_chk #(
 
   // one verdict per tile, only once its last accumulation is done
   property p_one_verdict;
-    @(posedge clk_i) disable iff (!rst_ni) vrd_take |-> ended_q[acc_cmd_vrd_bank_o];
+    @(posedge clk_i) disable iff (!checking) vrd_take |-> ended_q[acc_cmd_vrd_bank_o];
   endproperty
   a_one_verdict :
   assert property (p_one_verdict);
 
   // row reference only for a bank whose last pass has reached the accumulator
   property p_ref_last_stage;
-    @(posedge clk_i) disable iff (!rst_ni) ref_take |-> last_stage_q[rck_acc_bank_i];
+    @(posedge clk_i) disable iff (!checking) ref_take |-> last_stage_q[rck_acc_bank_i];
   endproperty
   a_ref_last_stage :
   assert property (p_ref_last_stage);
 
   // the output stage reads only banks without a tile, and corrections land before the verdict
   property p_drain_owned;
-    @(posedge clk_i) disable iff (!rst_ni) out_acc_rd_en_i |-> !active_q[out_acc_rd_bank_i];
+    @(posedge clk_i) disable iff (!checking) out_acc_rd_en_i |-> !active_q[out_acc_rd_bank_i];
   endproperty
   a_drain_owned :
   assert property (p_drain_owned);
 
   property p_fix_owned;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     fix_wr_en |-> ended_q[fix_bank] && !acc_cmd_vrd_valid_o && !(out_acc_rd_en_i && out_acc_rd_bank_i == fix_bank);
   endproperty
   a_fix_owned :
@@ -195,7 +204,7 @@ module mnt_acc_chk #(
 
   // flags of a tile never arrive while its verdict is presented
   property p_flag_window;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_cmd_vrd_valid_o && !cmd_abort_i |->
         !(arr_acc_fault_valid_i && arr_acc_fault_bank_i == acc_cmd_vrd_bank_o) &&
         !(wgt_acc_fault_valid_i && wgt_acc_fault_bank_i == acc_cmd_vrd_bank_o);
@@ -215,13 +224,13 @@ module mnt_acc_chk #(
   end
 
   property p_done_owed;
-    @(posedge clk_i) disable iff (!rst_ni) acc_act_syn_done_o |-> done_owed_q > 0;
+    @(posedge clk_i) disable iff (!checking) acc_act_syn_done_o |-> done_owed_q > 0;
   endproperty
   a_done_owed :
   assert property (p_done_owed);
 
   property p_idle;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     acc_idle_o |-> !acc_cmd_vrd_valid_o && ended_q == 0 && active_q == 0 && !arr_acc_valid_i;
   endproperty
   a_idle :
@@ -229,7 +238,7 @@ module mnt_acc_chk #(
 
   // sideband of a pass, pixels in order without gaps
   property p_pass_order;
-    @(posedge clk_i) disable iff (!rst_ni) arr_acc_valid_i && !arr_acc_pass_first_i |-> $past(
+    @(posedge clk_i) disable iff (!checking) arr_acc_valid_i && !arr_acc_pass_first_i |-> $past(
         arr_acc_valid_i
     ) && arr_acc_pixel_i == $past(
         arr_acc_pixel_i
@@ -245,7 +254,7 @@ module mnt_acc_chk #(
   assert property (p_pass_order);
 
   property p_pass_start;
-    @(posedge clk_i) disable iff (!rst_ni) head |-> arr_acc_pixel_i == 0;
+    @(posedge clk_i) disable iff (!checking) head |-> arr_acc_pixel_i == 0;
   endproperty
   a_pass_start :
   assert property (p_pass_start);
@@ -270,14 +279,14 @@ module mnt_acc_chk #(
   end
 
   property p_rmw_spacing;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     arr_acc_valid_i && !arr_acc_tile_first_i |->
         cycle_q - seen_q[arr_acc_bank_i][arr_acc_pixel_i] >= longint'(PASS_MIN_PERIOD);
   endproperty
   a_rmw_spacing :
   assert property (p_rmw_spacing);
 
-  // a lane's snapshot is taken by the reference before the next tile overwrites it
+  // a lane's snapshot is read before the next tile overwrites it
   logic [N-1:0] snap_pending_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,12 +294,12 @@ module mnt_acc_chk #(
     end else if (cmd_abort_i || cmd_layer_start_i) begin
       snap_pending_q <= '0;
     end else begin
-      snap_pending_q <= (ref_load ? '0 : snap_pending_q) | (fin_valid[N-1:0] & fin_last[N-1:0]);
+      snap_pending_q <= (snap_read ? '0 : snap_pending_q) | (fin_valid[N-1:0] & fin_last[N-1:0]);
     end
   end
 
   property p_snapshot_free;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     !cmd_abort_i |-> (fin_valid[N-1:0] & fin_last[N-1:0] & snap_pending_q) == '0;
   endproperty
   a_snapshot_free :
@@ -345,7 +354,7 @@ module mnt_acc_chk #(
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_latency
     property p_verdict_latency;
-      @(posedge clk_i) disable iff (!rst_ni)
+      @(posedge clk_i) disable iff (!checking)
       timing_q[bank] && acc_cmd_vrd_valid_o && acc_cmd_vrd_bank_o == 1'(bank) && !blocked_q[bank] &&
           ref_lat_q[bank] >= 0 && ref_lat_q[bank] <= REF_LAT_MAX |-> lat_q[bank] <= VERDICT_MAX_LAT;
     endproperty
@@ -390,7 +399,7 @@ bind mnt_acc mnt_acc_chk #(
     .fin_valid             (fin_valid),
     .fin_last              (fin_last),
     .check_fin_bank        (check_fin_bank),
-    .ref_load              (ref_load),
+    .snap_read             (u_syn_a.row_load_s1),
     .fix_wr_en             (fix_wr_en),
     .fix_bank              (fix_bank),
     .eval_busy_q           (u_vrd.eval_busy_q),

@@ -21,30 +21,39 @@ module mnt_acc_lane_chk #(
   `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // nothing is checked before the first reset
+  logic reset_seen;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (rst_ni === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire checking = (reset_seen === 1'b1) && (rst_ni === 1'b1);
+
   // one source per memory port and cycle
   property p_read_port;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!checking)
     (rmw_rd & fix_rd) == 0 && (rmw_rd & drain_rd) == 0 && (fix_rd & drain_rd) == 0;
   endproperty
   a_read_port :
   assert property (p_read_port);
 
   property p_write_port;
-    @(posedge clk_i) disable iff (!rst_ni) (rmw_wr & fix_wr) == 0;
+    @(posedge clk_i) disable iff (!checking) (rmw_wr & fix_wr) == 0;
   endproperty
   a_write_port :
   assert property (p_write_port);
 
   // no write into a bank the output stage reads
   property p_write_drain;
-    @(posedge clk_i) disable iff (!rst_ni) ((rmw_wr | fix_wr) & drain_rd) == 0;
+    @(posedge clk_i) disable iff (!checking) ((rmw_wr | fix_wr) & drain_rd) == 0;
   endproperty
   a_write_drain :
   assert property (p_write_drain);
 
   // the sum is written two cycles after its word was read
   property p_rmw_latency;
-    @(posedge clk_i) disable iff (!rst_ni) sb_valid_i |-> ##2 valid_s2 && pixel_s2 == $past(
+    @(posedge clk_i) disable iff (!checking) sb_valid_i |-> ##2 valid_s2 && pixel_s2 == $past(
         sb_pixel_i, 2
     );
   endproperty

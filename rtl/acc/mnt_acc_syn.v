@@ -109,11 +109,21 @@ module mnt_acc_syn #(
   assign col_pixel_o = col_pixel_q;
   assign col_syn_o   = col_syn_q;
 
+  // the reference lands in the syndrome register and is combined with the snapshot a cycle later
+  reg row_load_s1;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_load_s1 <= 1'b0;
+    end else begin
+      row_load_s1 <= ref_load_i;
+    end
+  end
+
   // row sums, snapshot at the lane's last pixel
   generate
     for (lane = 0; lane < N; lane = lane + 1) begin : g_row
       wire [ACC_W-1:0] value = fin_value_i[lane*ACC_W+:ACC_W];
-      wire [ACC_W-1:0] reference = ref_i[lane*ACC_W+:ACC_W];
       reg  [ACC_W-1:0] row_sum_q;
       reg  [ACC_W-1:0] row_snap_q;
       reg  [ACC_W-1:0] row_syn_q;
@@ -123,9 +133,9 @@ module mnt_acc_syn #(
       wire [ACC_W-1:0] row_syn_next;
 
       if (COPY == COPY_A) begin : g_row_sub
-        assign row_syn_next = row_snap_q - reference;
+        assign row_syn_next = row_snap_q - row_syn_q;
       end else begin : g_row_cmp
-        assign row_syn_next = row_snap_q ^ reference;
+        assign row_syn_next = row_snap_q ^ row_syn_q;
       end
 
       always @(posedge clk_i) begin
@@ -136,6 +146,8 @@ module mnt_acc_syn #(
           row_snap_q <= row_next;
         end
         if (ref_load_i) begin
+          row_syn_q <= ref_i[lane*ACC_W+:ACC_W];
+        end else if (row_load_s1) begin
           row_syn_q <= row_syn_next;
         end
       end
@@ -150,7 +162,7 @@ module mnt_acc_syn #(
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
     end else begin
-      row_valid_q <= ref_load_i;
+      row_valid_q <= row_load_s1;
     end
   end
 
