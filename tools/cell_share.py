@@ -45,7 +45,7 @@ def base(name):
 
 
 def main():
-    report, check_list, top = sys.argv[1], sys.argv[2], sys.argv[3]
+    report, check_list, top, size = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     own, children = parse(report)
     if top not in own:
         sys.exit(f"cell report has no module {top}")
@@ -55,7 +55,7 @@ def main():
             line = line.split("#")[0].strip()
             if line:
                 name, _, fraction = line.partition(" ")
-                checks[name] = float(fraction) if fraction else 1.0
+                checks[name] = float(eval(fraction, {"__builtins__": {}}, {"N": size})) if fraction else 1.0
 
     totals = {}
 

@@ -32,6 +32,7 @@ read_sdc syn/mnt_top.sdc
 
 synthesize
 report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count 20 > $out/paths.rpt
 report_checks -path_count 200 -format end > $out/endpoints.rpt
 report_cell_usage > $out/cells.rpt

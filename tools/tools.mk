@@ -10,8 +10,8 @@ ELAB := gatesyn lint --rules chip --no-latches
 
 # synthesis and counting
 SYNTH := gatesyn
-SYNTH_COUNTS := gatesyn counts
 SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_SUMMARY := tools/synth_summary.sh
 
 # router and equivalence
 ROUTER_EXE := /usr/local/bin/laypnr

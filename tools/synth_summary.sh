@@ -1,0 +1,10 @@
+#!/usr/bin/env bash
+# timing figure, worst paths and check share of one synthesis run: synth_summary.sh DIR N
+set -euo pipefail
+dir=$1
+size=$2
+log=$dir.log
+grep -q "\\[FLOW-040\\]" "$log" || { echo "synthesis log has no result line"; exit 1; }
+grep "\\[FLOW-040\\]" "$log" | sed 's/^Note: \[FLOW-040\] /result: /'
+grep "\\[FLOW-046\\]" "$log" | sed 's/^Note: \[FLOW-046\] /latest path: /'
+python3 tools/cell_share.py "$dir/cells.rpt" syn/check_modules.txt mnt_top "$size"
