@@ -10,7 +10,7 @@ ONLY ?= .
 export MNT_SIM := $(SIM)
 export MNT_SIM_RANDOM := $(call SIM_RANDOM_STATE,SEED)
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants synth model clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants synth clean
 
 ci: lint test elab mutants
 
@@ -41,6 +41,14 @@ elab:
 
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+synth:
+	@for size in $(SIZES); do \
+	  echo "synthesis N=$$size"; \
+	  mkdir -p $(BUILD)/synth; FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1 || \
+	    { tail -20 $(BUILD)/synth/n$$size.log; exit 1; }; \
+	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size | tee $(BUILD)/synth/n$$size/summary.txt || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD)
