@@ -10,6 +10,12 @@ import sys
 
 UNITS = ["cmd", "dma", "act", "wgt", "rck", "array", "acc", "out"]
 
+DATA_MODULES = {
+    "mnt_array_cell", "mnt_array_ck_cell", "mnt_array_exit", "mnt_acc_lane", "mnt_acc_syn",
+    "mnt_acc_cmp", "mnt_acc_vrd", "mnt_acc_fix", "mnt_out_lane", "mnt_out_param", "mnt_act_isum",
+    "mnt_act_skew", "mnt_rck", "mnt_wgt_filt_tree", "mnt_wgt_filt_chain", "mnt_wgt_rowchk",
+}
+
 CONTROL = re.compile(
     r"valid|ready|state|count|_cnt|busy|idle|done|start|last|first|abort|grant|full|empty|ptr|pending|halt|retry|owner|free"
 )
@@ -44,13 +50,26 @@ def candidate_lines():
     for unit in UNITS:
         for path in sorted(glob.glob(f"rtl/{unit}/*.v")):
             with open(path) as handle:
+                reset_indent = None
                 for number, text in enumerate(handle, 1):
                     stripped = text.strip()
-                    if not stripped or SKIP.match(text):
+                    indent = len(text) - len(text.lstrip())
+                    # reset values and generate conditions are left out: the first are mostly
+                    # reloaded before use, the second change the structure rather than the logic
+                    if reset_indent is not None:
+                        if indent <= reset_indent and stripped.startswith("end"):
+                            reset_indent = None
+                        continue
+                    if re.match(r"if \(!rst_ni\)", stripped):
+                        reset_indent = indent
+                        continue
+                    if not stripped or SKIP.match(text) or "rst_ni" in text or "begin : g" in text:
                         continue
                     if fault_for(text) is None:
                         continue
-                    kind = "control" if CONTROL.search(stripped) else "data"
+                    module = os.path.splitext(os.path.basename(path))[0]
+                    data = module in DATA_MODULES and not CONTROL.search(stripped)
+                    kind = "data" if data else "control"
                     rows.append((unit, kind, path, number, text.rstrip("\n")))
     return rows
 

@@ -35,7 +35,11 @@ def prepare(row, build):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return None
+        # the line may have moved since the draw; a text found once elsewhere is still the line
+        found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return None
+        number = found[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
