@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import sys
 
@@ -78,13 +79,14 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="", help="regular expression on row ids")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
     tests = {test["name"]: test for test in regress.parse_list(args.list)}
     units = joined_units(args.joined)
-    rows = [row for row in load_table(args.table) if row["unit"] in units]
+    rows = [row for row in load_table(args.table) if row["unit"] in units and re.search(args.only, row["id"])]
     if not rows:
         print("mutants: no unit has joined")
         return 0

@@ -3283,6 +3283,15 @@ package mnt_tb_pkg;
       rd(REG_STATUS, st);
       mnt_report::check(st[STATUS_ABORTING] || !st[STATUS_BUSY], $sformatf(
                         "STATUS %h right after ABORT", st));
+      // LAYER_ERROR is an end-of-layer event, so it must not show while the layer still aborts
+      begin
+        bit [31:0] irq;
+        rd(REG_IRQ_STATUS, irq);
+        rd(REG_STATUS, st);
+        if (st[STATUS_ABORTING])
+          mnt_report::check(!irq[IRQ_LAYER_ERROR], $sformatf(
+                            "IRQ_STATUS %h shows LAYER_ERROR before the aborting layer ended", irq));
+      end
       wr(REG_CTRL, 32'h1 << CTRL_ABORT);
       finish_layer(a, CODE_ABORTED);
       expect_status(0, 1, 1, "after an abort in mid-layer");
@@ -3384,6 +3393,7 @@ package mnt_tb_pkg;
       mnt_model_test model;
       mnt_report::note($sformatf("test %s, N = %0d, seed %0d", test, n, seed));
       start();
+      watch_verdicts();
       reset();
       wd.armed = 1;
       case (test)
@@ -3399,8 +3409,12 @@ package mnt_tb_pkg;
         "buserr": test_buserr();
         "abort": test_abort();
         "reset": test_reset();
+        "util_3x3s1", "util_3x3s2", "util_1x1": test_util(test);
+        "cases": test_cases();
+        "random_wide": test_random_wide();
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
+      report_verdicts();
     endtask
   endclass
 

@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top fv_dma_rd mnt_dma_rd.v fv_dma_rd.sv
+prep -top fv_dma_rd
+
+[files]
+rtl/include/mnt_params.vh
+rtl/dma/mnt_dma_rd.v
+dv/formal/fv_dma_rd.sv

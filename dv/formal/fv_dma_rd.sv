@@ -1,0 +1,344 @@
+module fv_dma_rd (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i,
+    input logic [3:0] req_valid_i,
+    input logic [4*32-1:0] req_addr_i,
+    input logic [4*4-1:0] req_len_i,
+    input logic axi_arready_i,
+    input logic [3:0] axi_rid_i,
+    input logic [63:0] axi_rdata_i,
+    input logic [1:0] axi_rresp_i,
+    input logic axi_rlast_i,
+    input logic axi_rvalid_i,
+    input logic mark_i,
+    input logic [1:0] mark_client_i
+);
+
+  localparam int N = 8;
+  localparam int OUT_MAX = 8;
+  localparam int PAGE_BEATS = 4096 / N;
+  localparam int WAIT_MAX = 9;
+
+  logic [3:0] req_ready;
+  logic [3:0] arid;
+  logic [31:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic rready;
+  logic [3:0] rd_valid;
+  logic [63:0] rd_data;
+  logic rd_last;
+  logic rd_err;
+  logic err_valid;
+  logic err_decerr;
+  logic [1:0] err_client;
+  logic [31:0] err_addr;
+  logic idle;
+
+  mnt_dma_rd #(
+      .N(N)
+  ) dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_i      (abort_i),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready),
+      .req_addr_i   (req_addr_i),
+      .req_len_i    (req_len_i),
+      .axi_arid_o   (arid),
+      .axi_araddr_o (araddr),
+      .axi_arlen_o  (arlen),
+      .axi_arsize_o (arsize),
+      .axi_arburst_o(arburst),
+      .axi_arvalid_o(arvalid),
+      .axi_arready_i(axi_arready_i),
+      .axi_rid_i    (axi_rid_i),
+      .axi_rdata_i  (axi_rdata_i),
+      .axi_rresp_i  (axi_rresp_i),
+      .axi_rlast_i  (axi_rlast_i),
+      .axi_rvalid_i (axi_rvalid_i),
+      .axi_rready_o (rready),
+      .rd_valid_o   (rd_valid),
+      .rd_data_o    (rd_data),
+      .rd_last_o    (rd_last),
+      .rd_err_o     (rd_err),
+      .err_valid_o  (err_valid),
+      .err_decerr_o (err_decerr),
+      .err_client_o (err_client),
+      .err_addr_o   (err_addr),
+      .idle_o       (idle)
+  );
+
+  // reset in the first cycle only
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  always_comb assume (rst_ni == !init_q);
+
+  wire ar_hs = arvalid && axi_arready_i;
+  wire r_hs = axi_rvalid_i && rready;
+  wire r_done = r_hs && axi_rlast_i;
+  wire [1:0] ar_client = arid[1:0];
+  wire [1:0] r_client = axi_rid_i[1:0];
+
+  // clients hold a request until it is taken, with a beat-aligned address
+  logic [3:0] req_valid_q;
+  logic [4*32-1:0] req_addr_q;
+  logic [4*4-1:0] req_len_q;
+  logic [3:0] req_hs_q;
+  always_ff @(posedge clk_i) begin
+    req_valid_q <= req_valid_i;
+    req_addr_q <= req_addr_i;
+    req_len_q <= req_len_i;
+    req_hs_q <= req_valid_i & req_ready;
+  end
+
+  for (genvar c = 0; c < 4; c++) begin : g_client_rules
+    always_comb begin
+      if (!init_q && req_valid_q[c] && !req_hs_q[c]) begin
+        assume (req_valid_i[c]);
+        assume (req_addr_i[c*32+:32] == req_addr_q[c*32+:32]);
+        assume (req_len_i[c*4+:4] == req_len_q[c*4+:4]);
+      end
+      assume (req_addr_i[c*32+:3] == 3'b000);
+    end
+  end
+
+  // the abort level falls only once the unit is idle
+  logic abort_q;
+  logic idle_q;
+  always_ff @(posedge clk_i) begin
+    abort_q <= abort_i;
+    idle_q  <= idle;
+  end
+  always_comb if (!init_q && abort_q && !abort_i) assume (idle_q);
+
+  // slave model, one queue of burst lengths per id
+  logic [3:0] slave_len_q[4][OUT_MAX];
+  logic [2:0] slave_wr_q[4];
+  logic [2:0] slave_rd_q[4];
+  logic [3:0] slave_cnt_q[4];
+  logic [3:0] slave_beat_q[4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int id = 0; id < 4; id++) begin
+        slave_wr_q[id] <= '0;
+        slave_rd_q[id] <= '0;
+        slave_cnt_q[id] <= '0;
+        slave_beat_q[id] <= '0;
+      end
+    end else begin
+      if (ar_hs) begin
+        slave_len_q[ar_client][slave_wr_q[ar_client]] <= arlen[3:0];
+        slave_wr_q[ar_client] <= slave_wr_q[ar_client] + 1'b1;
+      end
+      if (r_hs) begin
+        slave_beat_q[r_client] <= axi_rlast_i ? 4'd0 : slave_beat_q[r_client] + 1'b1;
+        if (axi_rlast_i) slave_rd_q[r_client] <= slave_rd_q[r_client] + 1'b1;
+      end
+      for (int id = 0; id < 4; id++) begin
+        slave_cnt_q[id] <= slave_cnt_q[id] + 4'(ar_hs && ar_client == id) -
+            4'(r_done && r_client == id);
+      end
+    end
+  end
+
+  // read data only for an issued burst of its id, held until taken, last on the final beat
+  logic rvalid_q;
+  logic rready_q;
+  logic [3:0] rid_q;
+  logic [63:0] rdata_q;
+  logic [1:0] rresp_q;
+  logic rlast_q;
+  always_ff @(posedge clk_i) begin
+    rvalid_q <= axi_rvalid_i;
+    rready_q <= rready;
+    rid_q <= axi_rid_i;
+    rdata_q <= axi_rdata_i;
+    rresp_q <= axi_rresp_i;
+    rlast_q <= axi_rlast_i;
+  end
+  always_comb begin
+    if (axi_rvalid_i) begin
+      assume (axi_rid_i[3:2] == 2'b00);
+      assume (slave_cnt_q[r_client] != 0);
+      assume (axi_rlast_i == (slave_beat_q[r_client] == slave_len_q[r_client][slave_rd_q[r_client]]));
+    end
+    if (!init_q && rvalid_q && !rready_q) begin
+      assume (axi_rvalid_i && axi_rid_i == rid_q && axi_rdata_i == rdata_q);
+      assume (axi_rresp_i == rresp_q && axi_rlast_i == rlast_q);
+    end
+  end
+
+  // bursts outstanding on the bus
+  logic [4:0] bus_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bus_out_q <= '0;
+    else bus_out_q <= bus_out_q + 5'(ar_hs) - 5'(r_done);
+  end
+
+  // address channel history
+  logic arvalid_q;
+  logic arready_q;
+  logic [3:0] arid_q;
+  logic [31:0] araddr_q;
+  logic [7:0] arlen_q;
+  always_ff @(posedge clk_i) begin
+    arvalid_q <= arvalid;
+    arready_q <= axi_arready_i;
+    arid_q <= arid;
+    araddr_q <= araddr;
+    arlen_q <= arlen;
+  end
+  wire ar_held = !init_q && arvalid_q && !arready_q;
+  wire ar_new = arvalid && !ar_held;
+
+  // beats each client has asked for and not yet seen on the address channel or delivered
+  wire [3:0] take = req_valid_i & req_ready & {4{!abort_i}};
+  logic [6:0] owed_ar_q[4];
+  logic [7:0] owed_rd_q[4];
+  logic [4:0] wait_q[4];
+  wire eligible = axi_arready_i && !abort_i && bus_out_q <= 5'd6;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < 4; c++) begin
+        owed_ar_q[c] <= '0;
+        owed_rd_q[c] <= '0;
+        wait_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (abort_i) owed_ar_q[c] <= '0;
+        else
+          owed_ar_q[c] <= owed_ar_q[c] + (take[c] ? 7'(req_len_i[c*4+:4]) + 7'd1 : 7'd0) -
+              ((ar_hs && ar_client == c) ? 7'(arlen[3:0]) + 7'd1 : 7'd0);
+        if (abort_i && idle) owed_rd_q[c] <= '0;
+        else
+          owed_rd_q[c] <= owed_rd_q[c] + (take[c] ? 8'(req_len_i[c*4+:4]) + 8'd1 : 8'd0) -
+              8'(rd_valid[c]);
+        if (abort_i || (ar_hs && ar_client == c) || owed_ar_q[c] == 0) wait_q[c] <= '0;
+        else if (eligible) wait_q[c] <= wait_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // one tracked request of one client
+  logic track_q;
+  logic [1:0] track_client_q;
+  logic [31:0] track_addr_q;
+  logic [3:0] track_len_q;
+  logic [6:0] track_ar_ahead_q;
+  logic [7:0] track_rd_ahead_q;
+  logic [1:0] track_bursts_q;
+  logic [4:0] track_beats_q;
+
+  wire [1:0] mark_client = mark_client_i;
+  wire [31:0] mark_addr = req_addr_i[mark_client*32+:32];
+  wire [3:0] mark_len = req_len_i[mark_client*4+:4];
+
+  // split of the tracked request at the 4 KiB boundary
+  wire [8:0] track_beat = track_addr_q[11:3];
+  wire [9:0] track_end = {1'b0, track_beat} + 10'(track_len_q);
+  wire track_cross = track_end[9];
+  wire [3:0] track_first_len = track_cross ? 4'(9'd511 - track_beat) : track_len_q;
+  wire [3:0] track_rest_len = track_end[3:0];
+  wire [31:0] track_rest_addr = {track_addr_q[31:12] + 20'd1, 12'd0};
+
+  wire track_issued = track_bursts_q == 2'(1 + track_cross);
+  wire ar_track = track_q && ar_hs && ar_client == track_client_q && track_ar_ahead_q == 0 &&
+      !track_issued;
+  wire rd_track = track_q && rd_valid[track_client_q] && track_rd_ahead_q == 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= 1'b0;
+      track_client_q <= '0;
+      track_addr_q <= '0;
+      track_len_q <= '0;
+      track_ar_ahead_q <= '0;
+      track_rd_ahead_q <= '0;
+      track_bursts_q <= '0;
+      track_beats_q <= '0;
+    end else if (track_q) begin
+      if (abort_i) track_q <= 1'b0;
+      if (ar_hs && ar_client == track_client_q) begin
+        if (track_ar_ahead_q != 0) track_ar_ahead_q <= track_ar_ahead_q - 7'(arlen[3:0]) - 7'd1;
+        else if (!track_issued) track_bursts_q <= track_bursts_q + 1'b1;
+      end
+      if (rd_valid[track_client_q]) begin
+        if (track_rd_ahead_q != 0) track_rd_ahead_q <= track_rd_ahead_q - 1'b1;
+        else if (rd_last) track_q <= 1'b0;
+        else track_beats_q <= track_beats_q + 1'b1;
+      end
+    end else if (mark_i && take[mark_client]) begin
+      track_q <= 1'b1;
+      track_client_q <= mark_client;
+      track_addr_q <= {mark_addr[31:3], 3'b000};
+      track_len_q <= mark_len;
+      track_ar_ahead_q <= owed_ar_q[mark_client] -
+          ((ar_hs && ar_client == mark_client) ? 7'(arlen[3:0]) + 7'd1 : 7'd0);
+      track_rd_ahead_q <= owed_rd_q[mark_client] - 8'(rd_valid[mark_client]);
+      track_bursts_q <= '0;
+      track_beats_q <= '0;
+    end
+  end
+
+  logic r_hs_q;
+  always_ff @(posedge clk_i) r_hs_q <= r_hs;
+  wire [3:0] route = r_hs_q ? 4'(1) << rid_q[1:0] : 4'd0;
+
+  always_comb begin
+    if (!init_q) begin
+      // at most eight reads outstanding
+      outstanding: assert (bus_out_q <= OUT_MAX);
+
+      // burst shape on the address channel
+      if (arvalid) begin
+        burst_len: assert (arlen <= 8'd15);
+        burst_page: assert (10'(araddr[11:3]) + 10'(arlen) < 10'(PAGE_BEATS));
+        burst_fields: assert (araddr[2:0] == 3'b000 && arsize == 3'd3 && arburst == 2'b01 &&
+                              arid[3:2] == 2'b00);
+      end
+      if (ar_held) begin
+        ar_stable: assert (arvalid && arid == arid_q && araddr == araddr_q && arlen == arlen_q);
+      end
+
+      // no new address once the abort is seen
+      abort_quiet: assert (!(ar_new && abort_q));
+
+      // every beat goes to the client named by its id, one cycle later, with its data
+      routing: assert (rd_valid == route);
+      routing_data: assert (!r_hs_q || (rd_data == rdata_q && rd_err == rresp_q[1]));
+      routing_error: assert (err_valid == (r_hs_q && rresp_q[1]));
+
+      // the tracked request leaves in client order, split only at 4 KiB, last on its final beat
+      if (track_q && ar_hs && ar_client == track_client_q && track_ar_ahead_q != 0) begin
+        track_no_merge: assert (7'(arlen[3:0]) + 7'd1 <= track_ar_ahead_q);
+      end
+      if (ar_track) begin
+        if (track_bursts_q == 0) begin
+          track_first: assert (araddr == track_addr_q && arlen[3:0] == track_first_len);
+        end else begin
+          track_second: assert (araddr == track_rest_addr && arlen[3:0] == track_rest_len);
+        end
+      end
+      if (rd_track) begin
+        track_last: assert (rd_last == (5'(track_len_q) == track_beats_q));
+      end
+
+      // idle only when nothing is held or on the bus
+      idle_true: assert (!idle || (bus_out_q == 0 && !arvalid && owed_ar_q[0] == 0 &&
+                                   owed_ar_q[1] == 0 && owed_ar_q[2] == 0 && owed_ar_q[3] == 0));
+    end
+  end
+
+  // progress: a taken request reaches the address channel within WAIT_MAX usable cycles
+  for (genvar c = 0; c < 4; c++) begin : g_progress
+    always_comb if (!init_q) progress: assert (wait_q[c] <= WAIT_MAX);
+  end
+
+endmodule
