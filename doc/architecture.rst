@@ -149,6 +149,13 @@ With T0 the cycle of ``act_wgt_pass_start``, the feeder presents the byte of row
 
 Cell (r, k) copies its shadow weight into its active weight at the end of cycle T0 + r + k, so pixel 0 of the pass is the first to use it. Column k presents pixel p's psum in cycle T0 + p + ``ARR_OUT_LAT`` + k on ``arr_acc_psum[k]``, and the checksum column presents its psum in cycle T0 + p + ``ARR_OUT_LAT`` + N on ``arr_acc_csum``. The array's output sideband is in lane 0 timing (cycle T0 + p + ``ARR_OUT_LAT``), and the accumulator moves it one lane per cycle.
 
+The sideband travels through the array in a delay line next to the data. The array also keeps its own record of every pass, taken at its input: the valid and pass-first flags of each cycle in a second delay line, and the tile flags, bank and pass tag of each pass in a small queue. The record is used wherever a lost flag would do lasting harm.
+
+* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with the record. A disagreeing pixel is dropped (``arr_acc_valid`` stays low in its cycle), so a value never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
+* Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record. Every difference is reported on ``arr_acc_fault`` as a sideband fault of the bank that the record names, which also covers every pixel dropped at the output.
+* The exit sums of each row are summed and closed over the valid pixels and pass boundaries of the record, so they stay paired with the feeder's input sums after a sideband upset.
+* The end of every tile is taken from the record alone. In cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 of a tile's last pass, ``arr_acc_end_valid`` pulses with the tile's bank on ``arr_acc_end_bank``.
+
 Pass starts are at least ``PASS_MIN_PERIOD`` cycles apart, and a shorter pass is followed by idle cycles, so that one pixel of two passes reaches an accumulator lane at least that far apart. The feeder starts a tile's pass only when the rows it reads are resident in the scratchpad, its input-sum buffer is free and the shadow is ready.
 
 The feeder starts a tile's last pass only when no earlier last pass is waiting for its verdict, or when exactly one is and the new pass has at least ``LAST_OVERLAP_MIN`` pixels. A last pass waits for its verdict until ``acc_act_syn_done`` pulses for it. This keeps the accumulator's single row-syndrome snapshot free for the next tile.
@@ -168,7 +175,9 @@ Accumulator and verdict
 
 Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives, and the row syndrome is the snapshot minus the row reference.
 
-The checker-fault flags from the array and the weight loader are sticky per bank and are cleared when that bank's verdict is issued. The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is presented no later than ``VERDICT_MAX_LAT`` cycles after the tile's last accumulation, which is the checksum lane's last pixel of the last pass. A single data error is corrected in the bank before the verdict is presented. ``acc_act_syn_done`` pulses when the verdict has been taken.
+A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is its row reference accepted and its verdict prepared. The accumulator also finds the end in its own sideband, as the checksum lane's final value of the last pixel of the last pass, which falls two cycles after ``arr_acc_end_valid`` in the same cycle as the record's end. When the two do not agree for a bank, that bank's tile is flagged as a sideband fault. An upset of the sideband can therefore never leave a tile without a verdict, and a tile whose own view of its end is wrong ends with CHECKER.
+
+The checker-fault flags from the array, from the end comparison and from the weight loader are sticky per bank and are cleared when that bank's verdict is issued. The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is presented no later than ``VERDICT_MAX_LAT`` cycles after the tile's last accumulation, which is the checksum lane's last pixel of the last pass. A single data error is corrected in the bank before the verdict is presented, A[k][p] − e in place of A[k][p]. A COL_CHECK verdict means that the checksum lane's word of pixel p is wrong, so it is repaired in the same way before the verdict is presented, A[N][p] + col[p] in place of A[N][p]. After every verdict that lets the tile be written, each pixel's stored words therefore satisfy the column identity exactly, and the output stage checks this again. ``acc_act_syn_done`` pulses when the verdict has been taken.
 
 The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``.
 
@@ -177,10 +186,14 @@ Drain
 
 A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and the pixel count. The output stage reads every pixel of the bank, requantizes it (or passes the raw INT32 words) and writes it, pulses ``out_cmd_bank_free`` when its last read of the bank is done, and pulses ``out_cmd_written`` with the k-group when the last write response of the tile has arrived. Drains complete in the order they were accepted.
 
+Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes are summed in an adder tree with one level per stage, the checksum lane is subtracted, and the pixel fails when the difference d is not zero modulo 2^32. The result is known log2 N + 2 cycles after the read data, and a beat enters the write buffer only together with the result of its pixel. The INT8 requantization takes longer than the re-check, and raw beats are delayed by log2 N cycles to meet it. From the first failing pixel of a tile on, no beat of the tile is buffered, the tile's remaining write requests are dropped with the beats already buffered for them, and the requests the DMA has already taken complete normally. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
+
+The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. A drain fault during an abort is dropped.
+
 Bank ownership
 ~~~~~~~~~~~~~~
 
-A bank belongs to exactly one owner at a time: the feeder's tile from its first pass to its verdict, then the accumulator for correction, then the output stage for the drain. A bank whose tile is retried or whose layer is aborted is freed at its verdict.
+A bank belongs to exactly one owner at a time: the feeder's tile from its first pass to its verdict, then the accumulator for correction, then the output stage for the drain. The accumulator writes array values only into the bank that the array's record names for the pass, so no sideband upset can change a bank that the output stage owns. A bank whose tile is retried or whose layer is aborted is freed at its verdict.
 
 Memories
 --------

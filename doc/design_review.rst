@@ -80,7 +80,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-14
      - The final value of a lane is written to the bank and fed to the syndromes in parallel. A write that is corrupted, or a word that flips in the bank before the drain, is never seen by the checks, and the wrong value is written as clean.
      - serious
-     - Not fixed yet. The planned fix re-checks the column identity of every pixel as the output stage reads it and withholds the tile on a mismatch.
+     - The output stage re-checks the column identity of every pixel it reads from the bank. From the first pixel that fails, nothing more of the tile reaches the write buffer, and the tile is retried like one with a CHECKER verdict, or ends the layer as uncorrectable on its second attempt. A COL_CHECK verdict repairs the checksum lane's word of its pixel first, so that every tile that leaves its bank satisfies the identity exactly.
      - not yet covered
    * - DR-15
      - K = 33 leaves one live channel in the second k-group. The pass-first flag into array row 7 is lost, so the whole row, checksum cell included, keeps the previous pass's weights. Column syndromes stay zero and one row syndrome appears, so the wrong data is written as "row-check fault, data good".

@@ -7,6 +7,7 @@ rtl/cmd/mnt_cmd_csr.v
 rtl/cmd/mnt_cmd_desc.v
 rtl/cmd/mnt_cmd_errlog.v
 rtl/cmd/mnt_cmd_queue.v
+rtl/cmd/mnt_cmd_retry.v
 rtl/cmd/mnt_cmd_sched.v
 rtl/dma/mnt_dma.v
 rtl/dma/mnt_dma_rd.v
@@ -42,6 +43,7 @@ rtl/out/mnt_out.v
 rtl/out/mnt_out_fifo.v
 rtl/out/mnt_out_lane.v
 rtl/out/mnt_out_param.v
+rtl/out/mnt_out_recheck.v
 rtl/out/mnt_out_walk.v
 rtl/out/mnt_out_wr.v
 rtl/top/mnt_top.v

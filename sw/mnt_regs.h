@@ -96,6 +96,7 @@ enum mnt_verdict {
 #define MNT_CHK_WEIGHT          (1u << 1)
 #define MNT_CHK_EXIT            (1u << 2)
 #define MNT_CHK_SIDEBAND        (1u << 3)
+#define MNT_CHK_DRAIN           (1u << 4)
 
 /* layer descriptor, 16 words at a 64-byte aligned address */
 struct mnt_desc {

@@ -16,6 +16,8 @@ module mnt_acc #(
     input wire arr_acc_tile_last_i,
     input wire arr_acc_bank_i,
     input wire [$clog2(8*N)-1:0] arr_acc_pixel_i,
+    input wire arr_acc_end_valid_i,
+    input wire arr_acc_end_bank_i,
 
     input wire       arr_acc_fault_valid_i,
     input wire       arr_acc_fault_bank_i,
@@ -78,6 +80,7 @@ module mnt_acc #(
   wire fix_wr_en;
   wire fix_bank;
   wire [LOG_N-1:0] fix_lane;
+  wire fix_check;
   wire [PIX_W-1:0] fix_pixel;
   wire [ACC_W-1:0] fix_wdata;
 
@@ -119,12 +122,12 @@ module mnt_acc #(
 
       if (lane < N) begin : g_data
         assign lane_psum   = arr_acc_psum_i[lane*PSUM_W+:PSUM_W];
-        assign lane_fix_rd = fix_rd_en && (fix_lane == lane);
-        assign lane_fix_wr = fix_wr_en && (fix_lane == lane);
+        assign lane_fix_rd = fix_rd_en && !fix_check && (fix_lane == lane);
+        assign lane_fix_wr = fix_wr_en && !fix_check && (fix_lane == lane);
       end else begin : g_check
         assign lane_psum = arr_acc_csum_i;
-        assign lane_fix_rd = 1'b0;
-        assign lane_fix_wr = 1'b0;
+        assign lane_fix_rd = fix_rd_en && fix_check;
+        assign lane_fix_wr = fix_wr_en && fix_check;
         assign check_fin_bank = lane_fin_bank;
         assign check_fin_pixel = lane_fin_pixel;
       end
@@ -272,6 +275,58 @@ module mnt_acc #(
       .row_diff_o      (row_diff)
   );
 
+  // the array's record closes every tile, aligned with the column syndromes of copy A
+  reg rec_end_s1;
+  reg rec_end_s2;
+  reg rec_bank_s1;
+  reg rec_bank_s2;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_end_s1  <= 1'b0;
+      rec_end_s2  <= 1'b0;
+      rec_bank_s1 <= 1'b0;
+      rec_bank_s2 <= 1'b0;
+    end else begin
+      rec_end_s1  <= arr_acc_end_valid_i;
+      rec_end_s2  <= rec_end_s1;
+      rec_bank_s1 <= arr_acc_end_bank_i;
+      rec_bank_s2 <= rec_bank_s1;
+    end
+  end
+
+  wire [BANKS-1:0] rec_end = rec_end_s2 ? {rec_bank_s2, !rec_bank_s2} : 2'b00;
+  wire [BANKS-1:0] own_col = a_col_valid ? {a_col_bank, !a_col_bank} : 2'b00;
+  wire [BANKS-1:0] own_end = a_col_last ? own_col : 2'b00;
+
+  // an entry of the other bank in the cycle of a record end is dropped and flagged
+  wire [BANKS-1:0] col_lost = rec_end_s2 ? (own_col & ~rec_end) : 2'b00;
+  wire [BANKS-1:0] end_err = (rec_end ^ own_end) | col_lost;
+  wire col_keep = a_col_valid && !(|col_lost);
+  wire vrd_col_valid = col_keep || rec_end_s2;
+  wire vrd_col_first = col_keep && a_col_first;
+  wire vrd_col_bank = rec_end_s2 ? rec_bank_s2 : a_col_bank;
+  wire [ACC_W-1:0] vrd_col_syn = col_keep ? a_col_syn : {ACC_W{1'b0}};
+
+  // end mismatches join the array's fault report, a flag of the other bank waits for a free cycle
+  reg [BANKS-1:0] end_flag_q;
+  wire flag_valid = arr_acc_fault_valid_i || (|end_flag_q);
+  wire flag_bank = arr_acc_fault_valid_i ? arr_acc_fault_bank_i : !end_flag_q[0];
+  wire flag_join = end_flag_q[flag_bank];
+  wire [BANKS-1:0] flag_sent = (flag_valid && flag_join) ? {flag_bank, !flag_bank} : 2'b00;
+  wire [CHK_SRC_W-1:0] flag_src = (arr_acc_fault_valid_i ? arr_acc_fault_src_i : {CHK_SRC_W{1'b0}}) |
+      (flag_join ? (1 << CHK_SRC_SIDEBAND) : {CHK_SRC_W{1'b0}});
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_flag_q <= 2'b00;
+    end else if (clear) begin
+      end_flag_q <= 2'b00;
+    end else begin
+      end_flag_q <= (end_flag_q & ~flag_sent) | end_err;
+    end
+  end
+
   // verdict
   wire vrd_ref_ready;
   wire fix_valid;
@@ -281,6 +336,8 @@ module mnt_acc #(
   wire [ACC_W-1:0] fix_req_value;
   wire fix_done;
   wire vrd_busy;
+  wire vrd_valid;
+  wire vrd_ready;
 
   mnt_acc_vrd #(
       .N    (N),
@@ -289,12 +346,12 @@ module mnt_acc #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear),
-      .col_valid_i      (a_col_valid),
-      .col_first_i      (a_col_first),
-      .col_last_i       (a_col_last),
-      .col_bank_i       (a_col_bank),
+      .col_valid_i      (vrd_col_valid),
+      .col_first_i      (vrd_col_first),
+      .col_last_i       (rec_end_s2),
+      .col_bank_i       (vrd_col_bank),
       .col_pixel_i      (a_col_pixel),
-      .col_syn_i        (a_col_syn),
+      .col_syn_i        (vrd_col_syn),
       .col_diff_valid_i (col_diff_valid),
       .col_diff_bank_i  (col_diff_bank),
       .col_diff_i       (col_diff),
@@ -305,9 +362,9 @@ module mnt_acc #(
       .row_syn_i        (a_row_syn),
       .row_diff_valid_i (row_diff_valid),
       .row_diff_i       (row_diff),
-      .arr_fault_valid_i(arr_acc_fault_valid_i),
-      .arr_fault_bank_i (arr_acc_fault_bank_i),
-      .arr_fault_src_i  (arr_acc_fault_src_i),
+      .arr_fault_valid_i(flag_valid),
+      .arr_fault_bank_i (flag_bank),
+      .arr_fault_src_i  (flag_src),
       .wgt_fault_valid_i(wgt_acc_fault_valid_i),
       .wgt_fault_bank_i (wgt_acc_fault_bank_i),
       .fix_valid_o      (fix_valid),
@@ -316,8 +373,8 @@ module mnt_acc #(
       .fix_pixel_o      (fix_req_pixel),
       .fix_value_o      (fix_req_value),
       .fix_done_i       (fix_done),
-      .vrd_valid_o      (acc_cmd_vrd_valid_o),
-      .vrd_ready_i      (cmd_acc_vrd_ready_i),
+      .vrd_valid_o      (vrd_valid),
+      .vrd_ready_i      (vrd_ready),
       .vrd_bank_o       (acc_cmd_vrd_bank_o),
       .vrd_kind_o       (acc_cmd_vrd_kind_o),
       .vrd_lane_o       (acc_cmd_vrd_lane_o),
@@ -330,16 +387,34 @@ module mnt_acc #(
   assign ref_load = rck_acc_valid_i && vrd_ref_ready;
   assign acc_rck_ready_o = cmd_abort_i || vrd_ref_ready;
 
-  // correction in place
+  // a COL_CHECK verdict waits until its checksum word matches the data lanes again
+  reg  repaired_q;
+  wire repair_wait = vrd_valid && (acc_cmd_vrd_kind_o == VRD_COL_CHECK) && !repaired_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repaired_q <= 1'b0;
+    end else if (clear || (vrd_valid && vrd_ready)) begin
+      repaired_q <= 1'b0;
+    end else if (repair_wait && fix_done) begin
+      repaired_q <= 1'b1;
+    end
+  end
+
+  assign acc_cmd_vrd_valid_o = vrd_valid && !repair_wait;
+  assign vrd_ready = cmd_acc_vrd_ready_i && !repair_wait;
+
+  // correction and repair in place
   mnt_acc_fix #(
       .N(N)
   ) u_fix (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear),
-      .req_valid_i(fix_valid),
+      .req_valid_i(fix_valid || repair_wait),
       .req_bank_i (fix_req_bank),
       .req_lane_i (fix_req_lane),
+      .req_check_i(repair_wait),
       .req_pixel_i(fix_req_pixel),
       .req_value_i(fix_req_value),
       .done_o     (fix_done),
@@ -347,9 +422,10 @@ module mnt_acc #(
       .wr_en_o    (fix_wr_en),
       .bank_o     (fix_bank),
       .lane_o     (fix_lane),
+      .check_o    (fix_check),
       .pixel_o    (fix_pixel),
       .wdata_o    (fix_wdata),
-      .rdata_i    (ram_rdata[N*BANKS*ACC_W-1:0])
+      .rdata_i    (ram_rdata)
   );
 
   // drain read
@@ -395,7 +471,7 @@ module mnt_acc #(
       wire head = sb_valid[0] && sb_pass_first[0] && (sb_bank[0] == bank);
       wire first_seen = head && sb_tile_first[0];
       wire last_seen = head && sb_tile_last[0];
-      wire end_seen = fin_valid[N] && fin_last[N] && (check_fin_bank == bank);
+      wire end_seen = rec_end[bank];
       wire taken = vrd_take && (acc_cmd_vrd_bank_o == bank);
       wire dropped = cmd_abort_i && ended_q[bank] && !taken;
 
@@ -444,7 +520,7 @@ module mnt_acc #(
 
   // idle, the arriving psum counts from its first cycle
   reg idle_q;
-  wire work_left = (|busy_q) || (|last_q) || (|ended_q) || vrd_busy || fix_valid ||
+  wire work_left = (|busy_q) || (|last_q) || (|ended_q) || vrd_busy || fix_valid || repair_wait ||
       (|lane_active) || arr_acc_valid_i || (done_count_q != 2'd0);
 
   always @(posedge clk_i or negedge rst_ni) begin

@@ -14,6 +14,8 @@ module mnt_acc_chk #(
     input logic                   arr_acc_tile_last_i,
     input logic                   arr_acc_bank_i,
     input logic [$clog2(8*N)-1:0] arr_acc_pixel_i,
+    input logic                   arr_acc_end_valid_i,
+    input logic                   arr_acc_end_bank_i,
 
     input logic arr_acc_fault_valid_i,
     input logic arr_acc_fault_bank_i,
@@ -37,14 +39,17 @@ module mnt_acc_chk #(
     input logic out_acc_rd_en_i,
     input logic out_acc_rd_bank_i,
 
-    input logic [N:0] fin_valid,
-    input logic [N:0] fin_last,
-    input logic       check_fin_bank,
-    input logic       snap_read,
-    input logic       fix_wr_en,
-    input logic       fix_bank,
-    input logic       eval_busy_q,
-    input logic       eval_bank_q
+    input logic [            N:0] fin_valid,
+    input logic [            N:0] fin_last,
+    input logic                   check_fin_bank,
+    input logic                   snap_read,
+    input logic                   fix_wr_en,
+    input logic                   fix_bank,
+    input logic                   fix_check,
+    input logic [$clog2(8*N)-1:0] fix_pixel,
+    input logic                   vrd_held,
+    input logic                   eval_busy_q,
+    input logic                   eval_bank_q
 );
 
   // shared sizes and codes, only some are used here
@@ -136,7 +141,27 @@ module mnt_acc_chk #(
   a_check_fields :
   assert property (p_check_fields);
 
-  // tiles per bank as seen at the ports
+  // the array's tile end, in the cycle the checksum lane gives its final value
+  logic end_valid_q;
+  logic end_bank_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_q <= 1'b0;
+      end_bank_q  <= 1'b0;
+    end else begin
+      end_valid_q <= arr_acc_end_valid_i;
+      end_bank_q  <= arr_acc_end_bank_i;
+    end
+  end
+
+  property p_end_agree;
+    @(posedge clk_i) disable iff (!checking)
+    end_valid_q == (fin_valid[N] && fin_last[N]) && (end_valid_q -> end_bank_q == check_fin_bank);
+  endproperty
+  a_end_agree :
+  assert property (p_end_agree);
+
+  // tiles per bank as seen at the ports, a tile ends with the array's record
   logic [1:0] active_q;
   logic [1:0] last_stage_q;
   logic [1:0] ended_q;
@@ -166,13 +191,22 @@ module mnt_acc_chk #(
           if (head && arr_acc_bank_i == 1'(bank) && arr_acc_tile_last_i) begin
             last_stage_q[bank] <= 1'b1;
           end
-          if (fin_valid[N] && fin_last[N] && check_fin_bank == 1'(bank)) begin
+          if (end_valid_q && end_bank_q == 1'(bank)) begin
             ended_q[bank] <= 1'b1;
           end
         end
       end
     end
   end
+
+  // array values go only into a bank whose tile has started and not yet had its verdict, an
+  // abort drops the tiles that had not reached their last pass while their pixels still arrive
+  property p_value_owned;
+    @(posedge clk_i) disable iff (!checking)
+    arr_acc_valid_i && !cmd_abort_i |-> active_q[arr_acc_bank_i] || (head && arr_acc_tile_first_i);
+  endproperty
+  a_value_owned :
+  assert property (p_value_owned);
 
   // one verdict per tile, only once its last accumulation is done
   property p_one_verdict;
@@ -201,6 +235,45 @@ module mnt_acc_chk #(
   endproperty
   a_fix_owned :
   assert property (p_fix_owned);
+
+  // the checksum word of a COL_CHECK pixel is repaired before the verdict is presented
+  logic [1:0] repaired_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repaired_q <= '0;
+    end else if (cmd_abort_i || cmd_layer_start_i) begin
+      repaired_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (vrd_take && acc_cmd_vrd_bank_o == 1'(bank)) begin
+          repaired_q[bank] <= 1'b0;
+        end else if (fix_wr_en && fix_check && fix_bank == 1'(bank)) begin
+          repaired_q[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  property p_repair_target;
+    @(posedge clk_i) disable iff (!checking)
+    fix_wr_en && fix_check |-> vrd_held && !acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_COL_CHECK &&
+        acc_cmd_vrd_bank_o == fix_bank && acc_cmd_vrd_pixel_o == fix_pixel && !repaired_q[fix_bank];
+  endproperty
+  a_repair_target :
+  assert property (p_repair_target);
+
+  property p_col_check_repaired;
+    @(posedge clk_i) disable iff (!checking)
+    acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_COL_CHECK |-> repaired_q[acc_cmd_vrd_bank_o];
+  endproperty
+  a_col_check_repaired :
+  assert property (p_col_check_repaired);
+
+  property p_fix_before_verdict;
+    @(posedge clk_i) disable iff (!checking) fix_wr_en && !fix_check |-> !vrd_held;
+  endproperty
+  a_fix_before_verdict :
+  assert property (p_fix_before_verdict);
 
   // flags of a tile never arrive while its verdict is presented
   property p_flag_window;
@@ -378,6 +451,8 @@ bind mnt_acc mnt_acc_chk #(
     .arr_acc_tile_last_i   (arr_acc_tile_last_i),
     .arr_acc_bank_i        (arr_acc_bank_i),
     .arr_acc_pixel_i       (arr_acc_pixel_i),
+    .arr_acc_end_valid_i   (arr_acc_end_valid_i),
+    .arr_acc_end_bank_i    (arr_acc_end_bank_i),
     .arr_acc_fault_valid_i (arr_acc_fault_valid_i),
     .arr_acc_fault_bank_i  (arr_acc_fault_bank_i),
     .wgt_acc_fault_valid_i (wgt_acc_fault_valid_i),
@@ -402,6 +477,9 @@ bind mnt_acc mnt_acc_chk #(
     .snap_read             (u_syn_a.row_load_s1),
     .fix_wr_en             (fix_wr_en),
     .fix_bank              (fix_bank),
+    .fix_check             (fix_check),
+    .fix_pixel             (fix_pixel),
+    .vrd_held              (vrd_valid),
     .eval_busy_q           (u_vrd.eval_busy_q),
     .eval_bank_q           (u_vrd.eval_bank_q)
 );

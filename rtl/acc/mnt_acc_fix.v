@@ -8,6 +8,7 @@ module mnt_acc_fix #(
     input  wire                   req_valid_i,
     input  wire                   req_bank_i,
     input  wire [  $clog2(N)-1:0] req_lane_i,
+    input  wire                   req_check_i,
     input  wire [$clog2(8*N)-1:0] req_pixel_i,
     input  wire [           31:0] req_value_i,
     output wire                   done_o,
@@ -16,9 +17,10 @@ module mnt_acc_fix #(
     output wire                   wr_en_o,
     output wire                   bank_o,
     output wire [  $clog2(N)-1:0] lane_o,
+    output wire                   check_o,
     output wire [$clog2(8*N)-1:0] pixel_o,
     output wire [           31:0] wdata_o,
-    input  wire [     N*2*32-1:0] rdata_i
+    input  wire [ (N+1)*2*32-1:0] rdata_i
 );
 
   // shared sizes, only some are used here
@@ -26,7 +28,7 @@ module mnt_acc_fix #(
   `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // read, subtract, write, the request is held until done
+  // read, add or subtract, write, the request is held until done
   reg busy_q;
   reg rd_s1;
   reg rsp_s2;
@@ -59,14 +61,21 @@ module mnt_acc_fix #(
     end
   end
 
-  wire [ACC_W-1:0] rdata_sel = rdata_i[{req_lane_i, req_bank_i}*ACC_W+:ACC_W];
+  // a data lane loses the error, the checksum lane gains its column syndrome
+  wire [ACC_W-1:0] data_word = rdata_i[{req_lane_i, req_bank_i}*ACC_W+:ACC_W];
+  wire [ACC_W-1:0] check_word = rdata_i[(2*N+req_bank_i)*ACC_W+:ACC_W];
+  wire [ACC_W-1:0] rdata_sel = req_check_i ? check_word : data_word;
 
   always @(posedge clk_i) begin
     if (rsp_s2) begin
       old_s3 <= rdata_sel;
     end
     if (sub_s3) begin
-      new_s4 <= old_s3 - req_value_i;
+      if (req_check_i) begin
+        new_s4 <= old_s3 + req_value_i;
+      end else begin
+        new_s4 <= old_s3 - req_value_i;
+      end
     end
   end
 
@@ -75,6 +84,7 @@ module mnt_acc_fix #(
   assign wr_en_o = wr_s4;
   assign bank_o  = req_bank_i;
   assign lane_o  = req_lane_i;
+  assign check_o = req_check_i;
   assign pixel_o = req_pixel_i;
   assign wdata_o = new_s4;
 

@@ -52,25 +52,33 @@ module mnt_cmd_chk #(
     input logic       acc_cmd_vrd_bank_i,
     input logic [2:0] acc_cmd_vrd_kind_i,
 
-    input logic                 cmd_out_drain_valid_o,
-    input logic                 out_cmd_drain_ready_i,
-    input logic                 cmd_out_drain_bank_o,
-    input logic [          8:0] cmd_out_drain_kgroup_o,
-    input logic [          9:0] cmd_out_drain_oy_o,
-    input logic [          9:0] cmd_out_drain_ox_o,
-    input logic [$clog2(8*N):0] cmd_out_drain_pixels_o,
-    input logic                 out_cmd_bank_free_i,
-    input logic                 out_cmd_bank_free_bank_i,
-    input logic                 out_cmd_written_i,
-    input logic [          8:0] out_cmd_written_kgroup_i,
+    input logic                   cmd_out_drain_valid_o,
+    input logic                   out_cmd_drain_ready_i,
+    input logic                   cmd_out_drain_bank_o,
+    input logic [            8:0] cmd_out_drain_kgroup_o,
+    input logic [            9:0] cmd_out_drain_oy_o,
+    input logic [            9:0] cmd_out_drain_ox_o,
+    input logic [  $clog2(8*N):0] cmd_out_drain_pixels_o,
+    input logic                   out_cmd_bank_free_i,
+    input logic                   out_cmd_bank_free_bank_i,
+    input logic                   out_cmd_written_i,
+    input logic [            8:0] out_cmd_written_kgroup_i,
+    input logic                   out_cmd_drain_fault_i,
+    input logic [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_i,
 
-    input logic [4:0] queue_level,
-    input logic       queue_pop,
-    input logic [4:0] log_level,
-    input logic       log_push,
-    input logic       log_pop,
-    input logic       layer_end,
-    input logic       reject
+    input logic [ 4:0] queue_level,
+    input logic        queue_pop,
+    input logic [ 4:0] log_level,
+    input logic        log_push,
+    input logic        log_push_retry,
+    input logic [ 2:0] log_push_kind,
+    input logic [17:0] log_push_pixel,
+    input logic [31:0] log_push_syndrome,
+    input logic        retry_push,
+    input logic [ 3:0] retry_stored,
+    input logic        log_pop,
+    input logic        layer_end,
+    input logic        reject
 );
 
   // shared sizes and codes, only some are used here
@@ -155,6 +163,16 @@ module mnt_cmd_chk #(
   logic vrd_bank_s1;
   logic [2:0] vrd_kind_s1;
 
+  // drains in the order the output stage completes them, and drain faults owed a retry
+  typedef struct packed {
+    tile_key_t key;
+    logic second;
+  } drained_t;
+  drained_t out_order[$];
+  bit fault_owed[tile_key_t];
+  logic out_head_second;
+  always_comb out_head_second = out_order.size() > 0 && out_order[0].second;
+
   wire tile_key_t job_key = {cmd_act_job_kgroup_o, cmd_act_job_oy_o, cmd_act_job_ox_o};
   wire tile_key_t drain_key = {cmd_out_drain_kgroup_o, cmd_out_drain_oy_o, cmd_out_drain_ox_o};
 
@@ -203,6 +221,8 @@ module mnt_cmd_chk #(
     issued.delete();
     owed.delete();
     retried.delete();
+    out_order.delete();
+    fault_owed.delete();
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -246,13 +266,25 @@ module mnt_cmd_chk #(
         bank_key[cmd_act_job_bank_o] = job_key;
         bank_pixels[cmd_act_job_bank_o] = cmd_act_job_pixels_o;
         bank_second[cmd_act_job_bank_o] = cmd_act_job_retry_o;
-        if (cmd_act_job_retry_o) retried[job_key] = 1'b1;
-        else issued[job_key] = 1'b1;
+        if (cmd_act_job_retry_o) begin
+          retried[job_key] = 1'b1;
+          fault_owed.delete(job_key);
+        end else issued[job_key] = 1'b1;
       end
 
       if (drain_hs) begin
         bank_owner[cmd_out_drain_bank_o] = OUT;
         if (drain_order.size() > 0) void'(drain_order.pop_front());
+        out_order.push_back('{bank_key[cmd_out_drain_bank_o], bank_second[cmd_out_drain_bank_o]});
+      end
+
+      // a drain fault of a first attempt owes a retry, like a failing verdict
+      if ((out_cmd_written_i || out_cmd_drain_fault_i) && out_order.size() > 0) begin
+        if (out_cmd_drain_fault_i && !cmd_abort_o && !out_order[0].second) begin
+          owed[out_order[0].key] = 1'b1;
+          fault_owed[out_order[0].key] = 1'b1;
+        end
+        void'(out_order.pop_front());
       end
       if (out_cmd_bank_free_i) bank_owner[out_cmd_bank_free_bank_i] = FREE;
 
@@ -390,6 +422,42 @@ module mnt_cmd_chk #(
   a_written_group :
   assert property (out_cmd_written_i |-> written_known);
 
+  // a drain fault is logged as a CHECKER entry of the drain re-check, then retried, or ends
+  // the layer as uncorrectable on the second attempt
+  localparam logic [31:0] DRAIN_SYNDROME = 32'(1) << CHK_SRC_DRAIN;
+  logic [3:1] fault_q;
+  logic [3:1] second_q;
+  logic [2:1] abort_q;
+  logic [PIX_W-1:0] fault_pixel_q[1:2];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q  <= '0;
+      second_q <= '0;
+      abort_q  <= '0;
+    end else begin
+      fault_q <= {fault_q[2:1], out_cmd_drain_fault_i && !cmd_abort_o};
+      second_q <= {second_q[2:1], out_head_second};
+      abort_q <= {abort_q[1], cmd_abort_o};
+      fault_pixel_q[1] <= out_cmd_drain_fault_pixel_i;
+      fault_pixel_q[2] <= fault_pixel_q[1];
+    end
+  end
+
+  a_drain_fault_exclusive :
+  assert property (!(out_cmd_written_i && out_cmd_drain_fault_i));
+  a_drain_fault_known :
+  assert property (out_cmd_drain_fault_i && !cmd_abort_o |-> out_order.size() > 0);
+  a_drain_fault_log :
+  assert property (fault_q[2] |-> abort_q[1] || cmd_abort_o ||
+      (log_push && log_push_kind == VRD_CHECKER && log_push_syndrome == DRAIN_SYNDROME &&
+       log_push_retry == second_q[2] && log_push_pixel[PIX_W-1:0] == fault_pixel_q[2]));
+  a_drain_fault_uncorr :
+  assert property (fault_q[3] && second_q[3] |-> fault_o || abort_q[1] || abort_q[2]);
+  a_drain_fault_retried :
+  assert property (layer_end && !cmd_abort_o |-> fault_owed.size() == 0);
+  a_retry_room :
+  assert property (retry_push |-> retry_stored < 8);
+
   // fault output
   a_fault_sticky :
   assert property ($fell(fault_o) |-> $past(fault_clr));
@@ -507,10 +575,18 @@ bind mnt_cmd mnt_cmd_chk #(
     .out_cmd_bank_free_bank_i(out_cmd_bank_free_bank_i),
     .out_cmd_written_i(out_cmd_written_i),
     .out_cmd_written_kgroup_i(out_cmd_written_kgroup_i),
+    .out_cmd_drain_fault_i(out_cmd_drain_fault_i),
+    .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
     .queue_level(queue_level),
     .queue_pop(queue_pop),
     .log_level(log_level),
     .log_push(log_push),
+    .log_push_retry(log_push_retry),
+    .log_push_kind(log_push_kind),
+    .log_push_pixel(log_push_pixel),
+    .log_push_syndrome(log_push_syndrome),
+    .retry_push(u_sched.retry_push),
+    .retry_stored(u_sched.u_retry.retry_stored_q),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)

@@ -49,6 +49,8 @@ module mnt_cmd_sched (
     out_cmd_bank_free_bank_i,
     out_cmd_written_i,
     out_cmd_written_kgroup_i,
+    out_cmd_drain_fault_i,
+    out_cmd_drain_fault_pixel_i,
     done_o,
     quiet_o,
     fail_o,
@@ -75,7 +77,10 @@ module mnt_cmd_sched (
   localparam integer BANKS = 2;
   localparam integer QUO_W = PIX_W + 1;
   localparam integer TILE_LOW_W = LAYER_PIX_W - PIX_W;
+  localparam integer TILE_W = KG_W + TILE_LOW_W + LAYER_TILE_W + 2 * DIM_W + PIX_CNT_W;
+  localparam integer DRAIN_W = TILE_W + 2;
   localparam [PIX_CNT_W-1:0] FULL_PIXELS = TILE_PIX[PIX_CNT_W-1:0];
+  localparam [ACC_W-1:0] DRAIN_SYNDROME = 1 << CHK_SRC_DRAIN;
 
   // bank owners
   localparam [1:0] BANK_FREE = 2'd0;
@@ -143,6 +148,8 @@ module mnt_cmd_sched (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [KG_W-1:0] out_cmd_written_kgroup_i;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire out_cmd_drain_fault_i;
+  input wire [PIX_W-1:0] out_cmd_drain_fault_pixel_i;
 
   output wire done_o;
   output wire quiet_o;
@@ -208,9 +215,41 @@ module mnt_cmd_sched (
   reg [BANKS-1:0] bank_retry_q;
   reg [BANKS-1:0] bank_noclean_q;
 
-  // pending retry, names the bank that still holds the tile's record
-  reg retry_valid_q;
-  reg retry_bank_q;
+  // pending retries, records of failed tiles in the order of their failure
+  wire retry_pending;
+  wire retry_head_valid;
+  wire [TILE_W-1:0] retry_head;
+  wire [KG_W-1:0] retry_group;
+  wire [TILE_LOW_W-1:0] retry_tile;
+  wire [LAYER_TILE_W-1:0] retry_index;
+  wire [DIM_W-1:0] retry_oy;
+  wire [DIM_W-1:0] retry_ox;
+  wire [PIX_CNT_W-1:0] retry_pixels;
+  assign {retry_group, retry_tile, retry_index, retry_oy, retry_ox, retry_pixels} = retry_head;
+
+  // drained tiles until the output stage reports them written or failed
+  wire drain_full;
+  wire [DRAIN_W-1:0] done_entry;
+  wire done_second;
+  wire done_noclean;
+  wire [KG_W-1:0] done_group;
+  wire [TILE_LOW_W-1:0] done_tile;
+  wire [LAYER_TILE_W-1:0] done_index;
+  // origin and pixel count are needed only in the retry record
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*DIM_W+PIX_CNT_W-1:0] done_place;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign {done_second, done_noclean, done_group, done_tile, done_index, done_place} = done_entry;
+
+  // tile completions, the record is read in the first stage and acted on in the second
+  reg complete_s1;
+  reg complete_written_s1;
+  reg complete_fault_s1;
+  reg [PIX_W-1:0] complete_pixel_s1;
+  reg complete_s2;
+  reg complete_written_s2;
+  reg complete_fault_s2;
+  reg [PIX_W-1:0] complete_pixel_s2;
 
   // verdict stage
   reg vrd_valid_s1;
@@ -223,7 +262,6 @@ module mnt_cmd_sched (
   // bank waiting for the drain register, the register holds the other bank
   reg drain_wait_q;
   reg drain_wait_bank_q;
-  reg drain_noclean_q;
 
   // first slot of a k-group
   function automatic [SLOT_W-1:0] first_slot;
@@ -258,6 +296,12 @@ module mnt_cmd_sched (
   wire vrd_retry = vrd_valid_s1 && !abort_i && vrd_fail && !vrd_second;
   wire vrd_uncorr = vrd_valid_s1 && !abort_i && vrd_fail && vrd_second;
 
+  // a drain fault is a failing verdict of a tile that has left its bank
+  wire drain_fault = complete_fault_s2 && !abort_i;
+  wire drain_retry = drain_fault && !done_second;
+  wire drain_uncorr = drain_fault && done_second;
+  wire retry_push = vrd_retry || drain_retry;
+
   // tile issue
   wire iss_ctx = iss_group_q[0];
   wire iss_ready = (iss_group_q != cfg_kg_i) && ctx_used_q[iss_ctx] && ctx_wgt_q[iss_ctx] &&
@@ -269,8 +313,8 @@ module mnt_cmd_sched (
   wire pick = !bank_free[0];
   wire job_open = !cmd_act_job_valid_o || act_cmd_job_ready_i;
   wire job_ok = job_open && (|bank_free) && issue_ok;
-  wire retry_go = job_ok && retry_valid_q;
-  wire new_go = job_ok && !retry_valid_q && !vrd_retry && iss_ready;
+  wire retry_go = job_ok && retry_head_valid;
+  wire new_go = job_ok && !retry_pending && !retry_push && iss_ready;
 
   // origin of the next tile, 8N pixels on in raster order
   wire [DIM_W:0] ox_sum = {1'b0, iss_ox_q} + {1'b0, step_cols_i};
@@ -279,13 +323,12 @@ module mnt_cmd_sched (
   wire [DIM_W-1:0] oy_next = iss_oy_q + {{(DIM_W - QUO_W) {1'b0}}, step_rows_i} +
       {{(DIM_W - 1) {1'b0}}, ox_wrap};
 
-  // a verdict waits while the retry slot may still be taken, never under abort
-  assign cmd_acc_vrd_ready_o = abort_i ||
-      (!(vrd_valid_s1 && vrd_fail) && !(retry_valid_q && cmd_act_job_valid_o));
+  // a verdict waits while a drain fault is about to be acted on, never under abort
+  assign cmd_acc_vrd_ready_o = abort_i || !complete_fault_s1;
 
   // drain issue in verdict order
   wire drain_open = !cmd_out_drain_valid_o || out_cmd_drain_ready_i;
-  wire drain_go = drain_open && issue_ok && drain_wait_q;
+  wire drain_go = drain_open && issue_ok && drain_wait_q && !drain_full;
   wire drain_take = cmd_out_drain_valid_o && out_cmd_drain_ready_i;
   wire drain_head = drain_wait_bank_q;
 
@@ -426,11 +469,11 @@ module mnt_cmd_sched (
       cmd_act_job_valid_o <= 1'b0;
     end else if (retry_go) begin
       cmd_act_job_valid_o <= 1'b1;
-      cmd_act_job_kgroup_o <= bank_group_q[retry_bank_q];
-      cmd_act_job_slot_o <= first_slot(slot_split_i, bank_group_q[retry_bank_q][0]);
-      cmd_act_job_oy_o <= bank_oy_q[retry_bank_q];
-      cmd_act_job_ox_o <= bank_ox_q[retry_bank_q];
-      cmd_act_job_pixels_o <= bank_pixels_q[retry_bank_q];
+      cmd_act_job_kgroup_o <= retry_group;
+      cmd_act_job_slot_o <= first_slot(slot_split_i, retry_group[0]);
+      cmd_act_job_oy_o <= retry_oy;
+      cmd_act_job_ox_o <= retry_ox;
+      cmd_act_job_pixels_o <= retry_pixels;
       cmd_act_job_bank_o <= pick;
       cmd_act_job_retry_o <= 1'b1;
     end else if (new_go) begin
@@ -447,18 +490,77 @@ module mnt_cmd_sched (
     end
   end
 
-  // retry slot
+  // records of drained tiles and of tiles waiting for their retry
+  wire [TILE_W-1:0] vrd_record = {
+    bank_group_q[vrd_bank_s1],
+    bank_tile_q[vrd_bank_s1],
+    bank_index_q[vrd_bank_s1],
+    bank_oy_q[vrd_bank_s1],
+    bank_ox_q[vrd_bank_s1],
+    bank_pixels_q[vrd_bank_s1]
+  };
+  wire [DRAIN_W-1:0] drain_record = {
+    bank_retry_q[drain_head],
+    bank_noclean_q[drain_head],
+    bank_group_q[drain_head],
+    bank_tile_q[drain_head],
+    bank_index_q[drain_head],
+    bank_oy_q[drain_head],
+    bank_ox_q[drain_head],
+    bank_pixels_q[drain_head]
+  };
+
+  mnt_cmd_retry #(
+      .N(N)
+  ) u_retry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .drain_push_i   (drain_go),
+      .drain_entry_i  (drain_record),
+      .drain_full_o   (drain_full),
+      .drain_pop_i    (complete_s1),
+      .drain_entry_o  (done_entry),
+      .retry_push_i   (retry_push),
+      .retry_entry_i  (vrd_retry ? vrd_record : done_entry[TILE_W-1:0]),
+      .retry_pop_i    (retry_go),
+      .retry_valid_o  (retry_head_valid),
+      .retry_entry_o  (retry_head),
+      .retry_pending_o(retry_pending)
+  );
+
+  // written and failed drains, in drain order
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_valid_q <= 1'b0;
-      retry_bank_q  <= 1'b0;
+      complete_s1 <= 1'b0;
+      complete_written_s1 <= 1'b0;
+      complete_fault_s1 <= 1'b0;
+      complete_s2 <= 1'b0;
+      complete_written_s2 <= 1'b0;
+      complete_fault_s2 <= 1'b0;
     end else if (clear) begin
-      retry_valid_q <= 1'b0;
-    end else if (vrd_retry) begin
-      retry_valid_q <= 1'b1;
-      retry_bank_q  <= vrd_bank_s1;
-    end else if (retry_go) begin
-      retry_valid_q <= 1'b0;
+      complete_s1 <= 1'b0;
+      complete_written_s1 <= 1'b0;
+      complete_fault_s1 <= 1'b0;
+      complete_s2 <= 1'b0;
+      complete_written_s2 <= 1'b0;
+      complete_fault_s2 <= 1'b0;
+    end else begin
+      complete_s1 <= out_cmd_written_i || out_cmd_drain_fault_i;
+      complete_written_s1 <= out_cmd_written_i;
+      complete_fault_s1 <= out_cmd_drain_fault_i && !abort_i;
+      complete_s2 <= complete_s1;
+      complete_written_s2 <= complete_written_s1;
+      complete_fault_s2 <= complete_fault_s1 && !abort_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (out_cmd_drain_fault_i) begin
+      complete_pixel_s1 <= out_cmd_drain_fault_pixel_i;
+    end
+    if (complete_fault_s1) begin
+      complete_pixel_s2 <= complete_pixel_s1;
     end
   end
 
@@ -505,12 +607,12 @@ module mnt_cmd_sched (
       end
     end else begin
       if (!clear && retry_go) begin
-        bank_group_q[pick]  <= bank_group_q[retry_bank_q];
-        bank_tile_q[pick]   <= bank_tile_q[retry_bank_q];
-        bank_index_q[pick]  <= bank_index_q[retry_bank_q];
-        bank_oy_q[pick]     <= bank_oy_q[retry_bank_q];
-        bank_ox_q[pick]     <= bank_ox_q[retry_bank_q];
-        bank_pixels_q[pick] <= bank_pixels_q[retry_bank_q];
+        bank_group_q[pick]  <= retry_group;
+        bank_tile_q[pick]   <= retry_tile;
+        bank_index_q[pick]  <= retry_index;
+        bank_oy_q[pick]     <= retry_oy;
+        bank_ox_q[pick]     <= retry_ox;
+        bank_pixels_q[pick] <= retry_pixels;
         bank_retry_q[pick]  <= 1'b1;
       end else if (!clear && new_go) begin
         bank_group_q[pick]  <= iss_group_q;
@@ -572,7 +674,6 @@ module mnt_cmd_sched (
       cmd_out_drain_oy_o <= {DIM_W{1'b0}};
       cmd_out_drain_ox_o <= {DIM_W{1'b0}};
       cmd_out_drain_pixels_o <= {PIX_CNT_W{1'b0}};
-      drain_noclean_q <= 1'b0;
     end else if (clear) begin
       cmd_out_drain_valid_o <= 1'b0;
     end else if (drain_go) begin
@@ -582,31 +683,34 @@ module mnt_cmd_sched (
       cmd_out_drain_oy_o <= bank_oy_q[drain_head];
       cmd_out_drain_ox_o <= bank_ox_q[drain_head];
       cmd_out_drain_pixels_o <= bank_pixels_q[drain_head];
-      drain_noclean_q <= bank_noclean_q[drain_head];
     end else if (out_cmd_drain_ready_i) begin
       cmd_out_drain_valid_o <= 1'b0;
     end
   end
 
-  // error-log entry for every non-clean verdict and every second-attempt verdict
-  wire [KG_W-1:0] vrd_group = bank_group_q[vrd_bank_s1];
-  wire [CH_W-1:0] group_channel = {{(CH_W - KG_W) {1'b0}}, vrd_group} << LOG_N;
+  // error-log entry for every non-clean verdict, every second-attempt verdict and every drain
+  // fault, which never meet in one cycle
+  wire [ KG_W-1:0] vrd_group = bank_group_q[vrd_bank_s1];
+  wire [ KG_W-1:0] log_group = drain_fault ? done_group : vrd_group;
+  wire [ CH_W-1:0] group_channel = {{(CH_W - KG_W) {1'b0}}, log_group} << LOG_N;
+  wire [LOG_N-1:0] log_lane = drain_fault ? {LOG_N{1'b0}} : vrd_lane_s1;
 
-  assign log_push_o = vrd_valid_s1 && ((vrd_kind_s1 != VRD_CLEAN) || vrd_second);
+  assign log_push_o = (vrd_valid_s1 && ((vrd_kind_s1 != VRD_CLEAN) || vrd_second)) || drain_fault;
   assign log_layer_o = cfg_layer_i;
-  assign log_channel_o = group_channel | {{(CH_W - LOG_N) {1'b0}}, vrd_lane_s1};
-  assign log_tile_o = bank_index_q[vrd_bank_s1];
-  assign log_retry_o = vrd_second;
-  assign log_kind_o = vrd_kind_s1;
-  assign log_pixel_o = {bank_tile_q[vrd_bank_s1], vrd_pixel_s1};
-  assign log_syndrome_o = vrd_syndrome_s1;
+  assign log_channel_o = group_channel | {{(CH_W - LOG_N) {1'b0}}, log_lane};
+  assign log_tile_o = drain_fault ? done_index : bank_index_q[vrd_bank_s1];
+  assign log_retry_o = drain_fault ? done_second : vrd_second;
+  assign log_kind_o = drain_fault ? VRD_CHECKER : vrd_kind_s1;
+  assign log_pixel_o = drain_fault ? {done_tile, complete_pixel_s2} :
+      {bank_tile_q[vrd_bank_s1], vrd_pixel_s1};
+  assign log_syndrome_o = drain_fault ? DRAIN_SYNDROME : vrd_syndrome_s1;
 
-  // a non-clean tile counts as corrected when the output stage takes its drain, and a retry
-  // counts when the feeder takes its job, so neither counts once the abort has begun
-  assign corrected_o = drain_take && drain_noclean_q && !abort_i;
+  // a non-clean tile counts as corrected once it is written, and a retry counts when the feeder
+  // takes its job, so no retry counts once the abort has begun
+  assign corrected_o = complete_written_s2 && done_noclean;
   assign retried_o = cmd_act_job_valid_o && act_cmd_job_ready_i && cmd_act_job_retry_o && !abort_i;
-  assign fail_o = vrd_uncorr;
+  assign fail_o = vrd_uncorr || drain_uncorr;
   assign done_o = done_q;
-  assign quiet_o = !vrd_valid_s1;
+  assign quiet_o = !vrd_valid_s1 && !complete_s1 && !complete_s2;
 
 endmodule

@@ -78,6 +78,7 @@ localparam integer CHK_SRC_COPIES = 0;
 localparam integer CHK_SRC_WEIGHT = 1;
 localparam integer CHK_SRC_EXIT = 2;
 localparam integer CHK_SRC_SIDEBAND = 3;
+localparam integer CHK_SRC_DRAIN = 4;
 localparam integer CHK_SRC_W = 4;
 
 // verdict kinds, also the log entry kind

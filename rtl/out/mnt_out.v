@@ -35,10 +35,7 @@ module mnt_out #(
     output wire                   out_acc_rd_en_o,
     output wire                   out_acc_rd_bank_o,
     output wire [$clog2(8*N)-1:0] out_acc_rd_pixel_o,
-    // the checksum lane is not written
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   (N+1)*32-1:0] acc_out_rd_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire        out_dma_rd_valid_o,
     input  wire        dma_out_rd_ready_i,
@@ -69,7 +66,10 @@ module mnt_out #(
     output wire       out_cmd_bank_free_o,
     output wire       out_cmd_bank_free_bank_o,
     output wire       out_cmd_written_o,
-    output wire [8:0] out_cmd_written_kgroup_o
+    output wire [8:0] out_cmd_written_kgroup_o,
+
+    output wire                   out_cmd_drain_fault_o,
+    output wire [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_o
 );
 
   // shared sizes, only some are used here
@@ -89,7 +89,10 @@ module mnt_out #(
   localparam integer RD_BANK = 2;
   localparam integer RD_BUF = 3;
   localparam integer RD_LIVE = 4;
-  localparam integer RD_META_W = RD_LIVE + N;
+  localparam integer RD_PIXEL = RD_LIVE + N;
+  localparam integer RD_META_W = RD_PIXEL + PIX_W;
+  localparam integer RAW_DELAY = LOG_N;
+  localparam integer RAW_W = 2 + STRB_W + WORD_W;
   localparam integer INT_HIGH = N;
   localparam integer INT_LAST = N + 1;
   localparam integer INT_META_W = N + 2;
@@ -109,7 +112,6 @@ module mnt_out #(
   wire [REQ_CNT_W-1:0] req_count;
   wire tile_push;
   wire [KG_W-1:0] tile_kgroup;
-  wire [PIX_CNT_W-1:0] tile_reqs;
   wire walk_idle;
 
   // write side
@@ -117,10 +119,21 @@ module mnt_out #(
   wire [WORD_W-1:0] beat_data;
   wire [STRB_W-1:0] beat_strb;
   wire beat_last;
+  wire beat_end;
   wire beat_pop;
+  wire beat_drop;
   wire wr_quiet;
   wire wr_idle;
   wire written;
+  wire drain_fault;
+
+  // re-check results
+  wire res_valid;
+  wire res_bad;
+  wire res_tile_last;
+  wire [PIX_W-1:0] res_pixel;
+  wire res_pop;
+  wire recheck_idle;
 
   // parameters of the emitted half
   wire [HALF*ACC_W-1:0] sel_bias;
@@ -147,6 +160,11 @@ module mnt_out #(
   reg [WORD_W-1:0] raw_data_s1;
   reg [STRB_W-1:0] raw_strb_s1;
   reg raw_last_s1;
+  reg raw_end_s1;
+
+  // raw beats wait for the re-check of their pixel
+  reg [RAW_DELAY:1] raw_valid_d_q;
+  reg [RAW_W-1:0] raw_beat_d_q[1:RAW_DELAY];
 
   // int8 sideband beside the lane stages
   reg [LANE_STAGES:1] int_valid_q;
@@ -216,10 +234,10 @@ module mnt_out #(
       .req_count_i           (req_count),
       .tile_push_o           (tile_push),
       .tile_kgroup_o         (tile_kgroup),
-      .tile_reqs_o           (tile_reqs),
       .beat_pop_i            (beat_pop),
+      .beat_drop_i           (beat_drop),
       .credit_clear_i        (cmd_abort_i && wr_quiet),
-      .written_i             (written),
+      .tile_done_i           (written || drain_fault),
       .idle_o                (walk_idle)
   );
 
@@ -233,7 +251,7 @@ module mnt_out #(
       end
     end else begin
       rd_valid_d_q[0] <= rd_en;
-      rd_meta_d_q[0]  <= {rd_live, rd_buf, rd_bank, rd_tile_last, rd_req_last};
+      rd_meta_d_q[0]  <= {rd_pixel, rd_live, rd_buf, rd_bank, rd_tile_last, rd_req_last};
       for (d = 1; d < ACC_RD_LAT; d = d + 1) begin
         rd_valid_d_q[d] <= rd_valid_d_q[d-1];
         rd_meta_d_q[d]  <= rd_meta_d_q[d-1];
@@ -251,6 +269,25 @@ module mnt_out #(
       cap_data_q <= acc_out_rd_data_i[N*ACC_W-1:0];
     end
   end
+
+  // column identity of every drained pixel
+  mnt_out_recheck #(
+      .N(N)
+  ) u_recheck (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (cmd_abort_i || cmd_layer_start_i),
+      .valid_i         (cap_take),
+      .tile_last_i     (cap_meta[RD_TILE_LAST]),
+      .pixel_i         (cap_meta[RD_PIXEL+:PIX_W]),
+      .data_i          (acc_out_rd_data_i),
+      .head_valid_o    (res_valid),
+      .head_bad_o      (res_bad),
+      .head_tile_last_o(res_tile_last),
+      .head_pixel_o    (res_pixel),
+      .pop_i           (res_pop),
+      .idle_o          (recheck_idle)
+  );
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,11 +337,13 @@ module mnt_out #(
       raw_valid_s1 <= 1'b0;
       raw_strb_s1  <= {STRB_W{1'b0}};
       raw_last_s1  <= 1'b0;
+      raw_end_s1   <= 1'b0;
     end else begin
       raw_valid_s1 <= emit_valid_q && cmd_cfg_raw_i && !cmd_abort_i;
       if (emit_valid_q) begin
         raw_strb_s1 <= raw_strb;
         raw_last_s1 <= cap_req_last_q && (emit_sub_q == 2'd3);
+        raw_end_s1  <= (emit_sub_q == 2'd3);
       end
     end
   end
@@ -314,6 +353,30 @@ module mnt_out #(
       raw_data_s1 <= raw_data;
     end
   end
+
+  // the requantization pipeline is longer than the re-check, the raw path is not
+  integer r;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_valid_d_q <= {RAW_DELAY{1'b0}};
+    end else begin
+      raw_valid_d_q <= {raw_valid_d_q[RAW_DELAY-1:1], raw_valid_s1 && !cmd_abort_i};
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (raw_valid_s1) begin
+      raw_beat_d_q[1] <= {raw_end_s1, raw_last_s1, raw_strb_s1, raw_data_s1};
+    end
+    for (r = 2; r <= RAW_DELAY; r = r + 1) begin
+      if (raw_valid_d_q[r-1]) begin
+        raw_beat_d_q[r] <= raw_beat_d_q[r-1];
+      end
+    end
+  end
+
+  wire raw_out_valid = raw_valid_d_q[RAW_DELAY];
+  wire [RAW_W-1:0] raw_out_beat = raw_beat_d_q[RAW_DELAY];
 
   // requantization, half h feeds lanes N/2 * h to N/2 * h + N/2 - 1
   wire emit_int = emit_valid_q && !cmd_cfg_raw_i;
@@ -368,10 +431,12 @@ module mnt_out #(
     end
   end
 
-  assign beat_push = raw_valid_s1 || (int_out_valid && int_out_high);
-  assign beat_data = raw_valid_s1 ? raw_data_s1 : {lane_bytes, low_bytes_q};
-  assign beat_strb = raw_valid_s1 ? raw_strb_s1 : int_out_meta[N-1:0];
-  assign beat_last = raw_valid_s1 ? raw_last_s1 : int_out_meta[INT_LAST];
+  // an INT8 pixel is one beat, a raw pixel four
+  assign beat_push = raw_out_valid || (int_out_valid && int_out_high);
+  assign beat_data = raw_out_valid ? raw_out_beat[WORD_W-1:0] : {lane_bytes, low_bytes_q};
+  assign beat_strb = raw_out_valid ? raw_out_beat[WORD_W+:STRB_W] : int_out_meta[N-1:0];
+  assign beat_last = raw_out_valid ? raw_out_beat[RAW_W-2] : int_out_meta[INT_LAST];
+  assign beat_end  = raw_out_valid ? raw_out_beat[RAW_W-1] : 1'b1;
 
   mnt_out_wr #(
       .N         (N),
@@ -389,12 +454,18 @@ module mnt_out #(
       .req_count_o       (req_count),
       .tile_push_i       (tile_push),
       .tile_kgroup_i     (tile_kgroup),
-      .tile_reqs_i       (tile_reqs),
       .beat_push_i       (beat_push),
       .beat_data_i       (beat_data),
       .beat_strb_i       (beat_strb),
       .beat_last_i       (beat_last),
+      .beat_end_i        (beat_end),
       .beat_pop_o        (beat_pop),
+      .beat_drop_o       (beat_drop),
+      .res_valid_i       (res_valid),
+      .res_bad_i         (res_bad),
+      .res_tile_last_i   (res_tile_last),
+      .res_pixel_i       (res_pixel),
+      .res_pop_o         (res_pop),
       .out_dma_wr_valid_o(out_dma_wr_valid_o),
       .dma_out_wr_ready_i(dma_out_wr_ready_i),
       .out_dma_wr_addr_o (out_dma_wr_addr_o),
@@ -407,12 +478,14 @@ module mnt_out #(
       .dma_out_wr_done_i (dma_out_wr_done_i),
       .written_o         (written),
       .written_kgroup_o  (out_cmd_written_kgroup_o),
+      .fault_o           (drain_fault),
+      .fault_pixel_o     (out_cmd_drain_fault_pixel_o),
       .quiet_o           (wr_quiet),
       .idle_o            (wr_idle)
   );
 
-  wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|int_valid_q) &&
-      !bank_free_q;
+  wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|raw_valid_d_q) &&
+      !(|int_valid_q) && !bank_free_q && recheck_idle;
 
   assign out_acc_rd_en_o = rd_en;
   assign out_acc_rd_bank_o = rd_bank;
@@ -421,6 +494,7 @@ module mnt_out #(
   assign out_cmd_bank_free_o = bank_free_q;
   assign out_cmd_bank_free_bank_o = bank_free_bank_q;
   assign out_cmd_written_o = written;
+  assign out_cmd_drain_fault_o = drain_fault;
 
   assign out_idle_o = param_idle && walk_idle && pipe_idle && wr_idle;
 

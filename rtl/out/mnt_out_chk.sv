@@ -34,6 +34,7 @@ module mnt_out_chk #(
     input logic                   out_acc_rd_en_o,
     input logic                   out_acc_rd_bank_o,
     input logic [$clog2(8*N)-1:0] out_acc_rd_pixel_o,
+    input logic [   (N+1)*32-1:0] acc_out_rd_data_i,
 
     input logic        out_dma_rd_valid_o,
     input logic        dma_out_rd_ready_i,
@@ -53,14 +54,21 @@ module mnt_out_chk #(
     input logic           out_dma_wd_last_o,
     input logic           dma_out_wr_done_i,
 
-    input logic       out_cmd_bank_free_o,
-    input logic       out_cmd_bank_free_bank_o,
-    input logic       out_cmd_written_o,
-    input logic [8:0] out_cmd_written_kgroup_o,
+    input logic                   out_cmd_bank_free_o,
+    input logic                   out_cmd_bank_free_bank_o,
+    input logic                   out_cmd_written_o,
+    input logic [            8:0] out_cmd_written_kgroup_o,
+    input logic                   out_cmd_drain_fault_o,
+    input logic [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_o,
 
     input logic [$clog2(BEAT_DEPTH+1)-1:0] credit_used_q,
-    input logic [$clog2(BEAT_DEPTH+1)-1:0] unclaimed_q,
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] discard_q,
     input logic [$clog2(BEAT_DEPTH+1)-1:0] owed_q,
+    input logic                            gate_in,
+    input logic                            res_valid,
+    input logic                            res_push,
+    input logic                            res_pop,
+    input logic [                     2:0] res_count,
     input logic                            req_push,
     input logic [ $clog2(REQ_DEPTH+1)-1:0] req_count,
     input logic                            tile_push,
@@ -139,6 +147,8 @@ module mnt_out_chk #(
     int beats;
     int kgroup;
     bit known;
+    int seq;
+    int pixel;
   } taken_t;
   taken_t beat_len_q[$];
   int beat_idx;
@@ -148,6 +158,27 @@ module mnt_out_chk #(
   logic [31:0] drain_seq_q;
   logic [31:0] walk_seq_q[$];
   logic [31:0] walked_q;
+
+  // column identity of every pixel read, the first pixel that breaks it per drain, and the
+  // lanes of every pixel for the raw beat check
+  typedef struct packed {
+    logic [31:0] seq;
+    logic [PIX_CNT_W-1:0] pixels;
+  } reading_t;
+  reading_t read_q[$];
+  logic [ACC_RD_LAT-1:0] tag_valid_q;
+  logic [31:0] tag_seq_q[ACC_RD_LAT];
+  logic [PIX_W-1:0] tag_pixel_q[ACC_RD_LAT];
+  int fail_pixel[int];
+  logic [N*ACC_W-1:0] lanes_seen[int][int];
+  logic [ACC_W-1:0] identity;
+  always_comb begin
+    identity = -acc_out_rd_data_i[N*ACC_W+:ACC_W];
+    for (int k = 0; k < N; k++) identity += acc_out_rd_data_i[k*ACC_W+:ACC_W];
+  end
+  wire read_back = tag_valid_q[ACC_RD_LAT-1];
+  wire [31:0] read_seq = tag_seq_q[ACC_RD_LAT-1];
+  wire [PIX_W-1:0] read_pixel = tag_pixel_q[ACC_RD_LAT-1];
 
   wire [PIX_CNT_W-1:0] wr_pixels = cmd_cfg_raw_i ? PIX_CNT_W'((int'(out_dma_wr_len_o) + 1) / 4) :
       PIX_CNT_W'(int'(out_dma_wr_len_o) + 1);
@@ -168,7 +199,19 @@ module mnt_out_chk #(
         cmd_cfg_out_row_i * ADDR_W'(walk_start_oy) +
         ADDR_W'(walk_start_ox * N * (cmd_cfg_raw_i ? 4 : 1));
   end
-  wire wr_has_drain = walk_q.size() > 0;
+  wire  wr_has_drain = walk_q.size() > 0;
+  // a failed tile's requests end before the request holding its first failed pixel
+  int   walk_done_pixels;
+  int   walk_next_pixels;
+  logic walk_skip;
+  always_comb begin
+    walk_done_pixels = int'(walk_head.pixels) - walk_start_left;
+    walk_next_pixels = int'(cmd_cfg_w_out_i) - walk_start_ox;
+    if (walk_start_left < walk_next_pixels) walk_next_pixels = walk_start_left;
+    if ((cmd_cfg_raw_i ? 4 : 16) < walk_next_pixels) walk_next_pixels = cmd_cfg_raw_i ? 4 : 16;
+    walk_skip = wr_has_drain && fail_pixel.exists(int'(walk_head.seq)) &&
+        walk_done_pixels + walk_next_pixels > fail_pixel[int'(walk_head.seq)];
+  end
   wire wr_in_row = walk_start_ox + int'(wr_pixels) <= int'(cmd_cfg_w_out_i);
   wire wr_in_tile = int'(wr_pixels) <= walk_start_left;
   // strobes of the live channels g * N + k < K
@@ -177,15 +220,27 @@ module mnt_out_chk #(
   logic wd_strb_known;
   logic [N-1:0] wd_expect_strb;
   int wd_channel;
+  logic wd_raw_known;
+  logic [8*N-1:0] wd_expect_raw;
   always_comb begin
     wd_has_request = beat_len_q.size() > 0;
     wd_expect_last = 1'b0;
     wd_strb_known = 1'b0;
     wd_expect_strb = '0;
     wd_channel = 0;
+    wd_raw_known = 1'b0;
+    wd_expect_raw = '0;
     if (wd_has_request) begin
       wd_expect_last = (beat_idx == beat_len_q[0].beats - 1);
       wd_strb_known  = beat_len_q[0].known;
+      if (cmd_cfg_raw_i && beat_len_q[0].known && lanes_seen.exists(
+              beat_len_q[0].seq
+          ) && lanes_seen[beat_len_q[0].seq].exists(
+              beat_len_q[0].pixel + beat_idx / 4
+          )) begin
+        wd_raw_known = 1'b1;
+        wd_expect_raw = lanes_seen[beat_len_q[0].seq][beat_len_q[0].pixel+beat_idx/4][(beat_idx%4)*8*N+:8*N];
+      end
       for (int b = 0; b < N; b++) begin
         if (cmd_cfg_raw_i) begin
           wd_channel = (beat_idx % 4) * (N / 4) + b / 4;
@@ -216,9 +271,13 @@ module mnt_out_chk #(
       drain_seq_q <= '0;
       walk_seq_q.delete();
       walked_q <= '0;
+      read_q.delete();
+      tag_valid_q <= '0;
     end else if (!live) begin
       walk_seq_q.delete();
       walked_q <= drain_seq_q;
+      read_q.delete();
+      tag_valid_q <= '0;
       drain_q.delete();
       walk_q.delete();
       own_q <= 2'b00;
@@ -229,7 +288,7 @@ module mnt_out_chk #(
       requests_out <= 0;
       // beats of requests taken before the abort are still sent
       if (wr_hs) begin
-        beat_len_q.push_back('{int'(out_dma_wr_len_o) + 1, 0, 1'b0});
+        beat_len_q.push_back('{int'(out_dma_wr_len_o) + 1, 0, 1'b0, 0, 0});
       end
       if (wd_hs && wd_has_request) begin
         if (beat_idx == beat_len_q[0].beats - 1) begin
@@ -250,23 +309,42 @@ module mnt_out_chk #(
         read_next[cmd_out_drain_bank_i] <= 0;
         read_total[cmd_out_drain_bank_i] <= int'(cmd_out_drain_pixels_i);
         free_pending <= free_pending + 1;
+        read_q.push_back('{drain_seq_q + 1, cmd_out_drain_pixels_i});
       end
+
+      // bank reads belong to the oldest drain still reading
+      tag_valid_q[0] <= out_acc_rd_en_o && read_q.size() > 0;
+      if (out_acc_rd_en_o && read_q.size() > 0) begin
+        tag_seq_q[0]   <= read_q[0].seq;
+        tag_pixel_q[0] <= out_acc_rd_pixel_o;
+        if (int'(out_acc_rd_pixel_o) == int'(read_q[0].pixels) - 1) void'(read_q.pop_front());
+      end
+      for (int d = 1; d < ACC_RD_LAT; d++) begin
+        tag_valid_q[d] <= tag_valid_q[d-1];
+        tag_seq_q[d]   <= tag_seq_q[d-1];
+        tag_pixel_q[d] <= tag_pixel_q[d-1];
+      end
+
       if (out_acc_rd_en_o) begin
         read_next[out_acc_rd_bank_o] <= read_next[out_acc_rd_bank_o] + 1;
       end
       if (out_cmd_bank_free_o) begin
         own_q[out_cmd_bank_free_bank_o] <= 1'b0;
         free_pending <= free_pending - 1 + int'(drain_hs);
-        written_pending <= written_pending + 1 - int'(out_cmd_written_o);
-      end else if (out_cmd_written_o) begin
+        written_pending <= written_pending + 1 - int'(out_cmd_written_o || out_cmd_drain_fault_o);
+      end else if (out_cmd_written_o || out_cmd_drain_fault_o) begin
         written_pending <= written_pending - 1;
       end
-      if (out_cmd_written_o && drain_q.size() > 0) begin
+      if ((out_cmd_written_o || out_cmd_drain_fault_o) && drain_q.size() > 0) begin
         void'(drain_q.pop_front());
       end
 
-      // advance the model over the request's pixels
-      if (wr_hs && wr_has_drain) begin
+      // advance the model over the request's pixels, past the dropped end of a failed tile
+      if (walk_skip && !wr_hs) begin
+        void'(walk_q.pop_front());
+        walk_open_q <= 1'b0;
+        walked_q <= walk_head.seq;
+      end else if (wr_hs && wr_has_drain) begin
         walk_seq_q.push_back(walk_head.seq);
         if (walk_start_left == int'(wr_pixels)) begin
           void'(walk_q.pop_front());
@@ -286,7 +364,8 @@ module mnt_out_chk #(
       end
 
       if (wr_hs) begin
-        beat_len_q.push_back('{int'(out_dma_wr_len_o) + 1, int'(walk_head.kgroup), wr_has_drain});
+        beat_len_q.push_back('{int'(out_dma_wr_len_o) + 1, int'(walk_head.kgroup), wr_has_drain,
+                             int'(walk_head.seq), walk_done_pixels});
       end
       if (wd_hs && wd_has_request) begin
         if (beat_idx == beat_len_q[0].beats - 1) begin
@@ -303,18 +382,51 @@ module mnt_out_chk #(
     end
   end
 
+  // per-pixel model, kept until its drain completes, in blocking writes because it is dynamic
+  int complete_seq;
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_pixel.delete();
+      lanes_seen.delete();
+      complete_seq = 1;
+    end else if (!live) begin
+      fail_pixel.delete();
+      lanes_seen.delete();
+      complete_seq = int'(drain_seq_q) + 1;
+    end else begin
+      if (read_back) begin
+        lanes_seen[int'(read_seq)][int'(read_pixel)] = acc_out_rd_data_i[N*ACC_W-1:0];
+        if (identity != 0 && !fail_pixel.exists(int'(read_seq))) begin
+          fail_pixel[int'(read_seq)] = int'(read_pixel);
+        end
+      end
+      if (out_cmd_written_o || out_cmd_drain_fault_o) begin
+        fail_pixel.delete(complete_seq);
+        lanes_seen.delete(complete_seq);
+        complete_seq = complete_seq + 1;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // a drain is written when all its requests are taken and done
   logic written_complete;
   logic written_match;
+  logic fault_match;
   logic free_match;
   always_comb begin
     written_complete = 1'b0;
     written_match = 1'b0;
+    fault_match = 1'b0;
     free_match = 1'b0;
     if (drain_q.size() > 0) begin
       written_complete = (walked_q >= drain_q[0].seq) &&
           (walk_seq_q.size() == 0 || walk_seq_q[0] > drain_q[0].seq);
-      written_match = (drain_q[0].kgroup == out_cmd_written_kgroup_o) && (written_pending > 0);
+      written_match = (drain_q[0].kgroup == out_cmd_written_kgroup_o) && (written_pending > 0) &&
+          !fail_pixel.exists(int'(drain_q[0].seq));
+      fault_match = (written_pending > 0) && fail_pixel.exists(int'(drain_q[0].seq)) &&
+          fail_pixel[int'(drain_q[0].seq)] == int'(out_cmd_drain_fault_pixel_o);
     end
     if (drain_q.size() > written_pending) begin
       free_match = (drain_q[written_pending].bank == out_cmd_bank_free_bank_o);
@@ -394,6 +506,32 @@ module mnt_out_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_cmd_written_o && live |->
       written_complete);
 
+  // a tile that broke its column identity ends with a drain fault, in drain order, once the
+  // requests the DMA took are done
+  a_fault_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_cmd_drain_fault_o && live |->
+      fault_match);
+  a_fault_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_cmd_drain_fault_o && live |->
+      written_complete);
+  a_written_or_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(out_cmd_written_o && out_cmd_drain_fault_o));
+
+  // no request holds a failed pixel or a later pixel of its tile, and raw beats carry the
+  // lanes that were read
+  a_wr_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_hs && live |-> !walk_skip);
+  a_wd_raw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_hs && live && wd_raw_known |->
+      out_dma_wd_data_o == wd_expect_raw);
+
+  // every beat meets the result of its pixel at the gate
+  a_result_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_in |-> res_valid);
+  a_result_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && !res_pop |-> res_count < 4);
+
   // write request shape and place
   a_wr_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wr_valid_o |->
@@ -449,7 +587,7 @@ module mnt_out_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> int'(beat_count) < BEAT_DEPTH);
   a_beat_claims :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(unclaimed_q) + int'(owed_q) <= int'(beat_count));
+      int'(discard_q) + int'(owed_q) <= int'(beat_count));
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> int'(req_count) < REQ_DEPTH);
   a_tile_room :
@@ -460,58 +598,66 @@ endmodule
 bind mnt_out mnt_out_chk #(
     .N(N)
 ) u_mnt_out_chk (
-    .clk_i                   (clk_i),
-    .rst_ni                  (rst_ni),
-    .cmd_cfg_raw_i           (cmd_cfg_raw_i),
-    .cmd_cfg_k_i             (cmd_cfg_k_i),
-    .cmd_cfg_w_out_i         (cmd_cfg_w_out_i),
-    .cmd_cfg_param_base_i    (cmd_cfg_param_base_i),
-    .cmd_cfg_out_base_i      (cmd_cfg_out_base_i),
-    .cmd_cfg_out_plane_i     (cmd_cfg_out_plane_i),
-    .cmd_cfg_out_row_i       (cmd_cfg_out_row_i),
-    .cmd_layer_start_i       (cmd_layer_start_i),
-    .cmd_abort_i             (cmd_abort_i),
-    .out_idle_o              (out_idle_o),
-    .cmd_out_param_valid_i   (cmd_out_param_valid_i),
-    .out_cmd_param_ready_o   (out_cmd_param_ready_o),
-    .cmd_out_param_kgroup_i  (cmd_out_param_kgroup_i),
-    .out_cmd_param_done_o    (out_cmd_param_done_o),
-    .cmd_out_drain_valid_i   (cmd_out_drain_valid_i),
-    .out_cmd_drain_ready_o   (out_cmd_drain_ready_o),
-    .cmd_out_drain_bank_i    (cmd_out_drain_bank_i),
-    .cmd_out_drain_kgroup_i  (cmd_out_drain_kgroup_i),
-    .cmd_out_drain_oy_i      (cmd_out_drain_oy_i),
-    .cmd_out_drain_ox_i      (cmd_out_drain_ox_i),
-    .cmd_out_drain_pixels_i  (cmd_out_drain_pixels_i),
-    .out_acc_rd_en_o         (out_acc_rd_en_o),
-    .out_acc_rd_bank_o       (out_acc_rd_bank_o),
-    .out_acc_rd_pixel_o      (out_acc_rd_pixel_o),
-    .out_dma_rd_valid_o      (out_dma_rd_valid_o),
-    .dma_out_rd_ready_i      (dma_out_rd_ready_i),
-    .out_dma_rd_addr_o       (out_dma_rd_addr_o),
-    .out_dma_rd_len_o        (out_dma_rd_len_o),
-    .dma_out_rd_valid_i      (dma_out_rd_valid_i),
-    .out_dma_wr_valid_o      (out_dma_wr_valid_o),
-    .dma_out_wr_ready_i      (dma_out_wr_ready_i),
-    .out_dma_wr_addr_o       (out_dma_wr_addr_o),
-    .out_dma_wr_len_o        (out_dma_wr_len_o),
-    .out_dma_wd_valid_o      (out_dma_wd_valid_o),
-    .dma_out_wd_ready_i      (dma_out_wd_ready_i),
-    .out_dma_wd_data_o       (out_dma_wd_data_o),
-    .out_dma_wd_strb_o       (out_dma_wd_strb_o),
-    .out_dma_wd_last_o       (out_dma_wd_last_o),
-    .dma_out_wr_done_i       (dma_out_wr_done_i),
-    .out_cmd_bank_free_o     (out_cmd_bank_free_o),
-    .out_cmd_bank_free_bank_o(out_cmd_bank_free_bank_o),
-    .out_cmd_written_o       (out_cmd_written_o),
-    .out_cmd_written_kgroup_o(out_cmd_written_kgroup_o),
-    .credit_used_q           (u_walk.credit_used_q),
-    .unclaimed_q             (u_wr.unclaimed_q),
-    .owed_q                  (u_wr.owed_q),
-    .req_push                (req_push),
-    .req_count               (req_count),
-    .tile_push               (tile_push),
-    .tile_count              (u_wr.tile_count),
-    .beat_push               (u_wr.beat_in),
-    .beat_count              (u_wr.beat_count)
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .cmd_cfg_raw_i              (cmd_cfg_raw_i),
+    .cmd_cfg_k_i                (cmd_cfg_k_i),
+    .cmd_cfg_w_out_i            (cmd_cfg_w_out_i),
+    .cmd_cfg_param_base_i       (cmd_cfg_param_base_i),
+    .cmd_cfg_out_base_i         (cmd_cfg_out_base_i),
+    .cmd_cfg_out_plane_i        (cmd_cfg_out_plane_i),
+    .cmd_cfg_out_row_i          (cmd_cfg_out_row_i),
+    .cmd_layer_start_i          (cmd_layer_start_i),
+    .cmd_abort_i                (cmd_abort_i),
+    .out_idle_o                 (out_idle_o),
+    .cmd_out_param_valid_i      (cmd_out_param_valid_i),
+    .out_cmd_param_ready_o      (out_cmd_param_ready_o),
+    .cmd_out_param_kgroup_i     (cmd_out_param_kgroup_i),
+    .out_cmd_param_done_o       (out_cmd_param_done_o),
+    .cmd_out_drain_valid_i      (cmd_out_drain_valid_i),
+    .out_cmd_drain_ready_o      (out_cmd_drain_ready_o),
+    .cmd_out_drain_bank_i       (cmd_out_drain_bank_i),
+    .cmd_out_drain_kgroup_i     (cmd_out_drain_kgroup_i),
+    .cmd_out_drain_oy_i         (cmd_out_drain_oy_i),
+    .cmd_out_drain_ox_i         (cmd_out_drain_ox_i),
+    .cmd_out_drain_pixels_i     (cmd_out_drain_pixels_i),
+    .out_acc_rd_en_o            (out_acc_rd_en_o),
+    .out_acc_rd_bank_o          (out_acc_rd_bank_o),
+    .out_acc_rd_pixel_o         (out_acc_rd_pixel_o),
+    .acc_out_rd_data_i          (acc_out_rd_data_i),
+    .out_dma_rd_valid_o         (out_dma_rd_valid_o),
+    .dma_out_rd_ready_i         (dma_out_rd_ready_i),
+    .out_dma_rd_addr_o          (out_dma_rd_addr_o),
+    .out_dma_rd_len_o           (out_dma_rd_len_o),
+    .dma_out_rd_valid_i         (dma_out_rd_valid_i),
+    .out_dma_wr_valid_o         (out_dma_wr_valid_o),
+    .dma_out_wr_ready_i         (dma_out_wr_ready_i),
+    .out_dma_wr_addr_o          (out_dma_wr_addr_o),
+    .out_dma_wr_len_o           (out_dma_wr_len_o),
+    .out_dma_wd_valid_o         (out_dma_wd_valid_o),
+    .dma_out_wd_ready_i         (dma_out_wd_ready_i),
+    .out_dma_wd_data_o          (out_dma_wd_data_o),
+    .out_dma_wd_strb_o          (out_dma_wd_strb_o),
+    .out_dma_wd_last_o          (out_dma_wd_last_o),
+    .dma_out_wr_done_i          (dma_out_wr_done_i),
+    .out_cmd_bank_free_o        (out_cmd_bank_free_o),
+    .out_cmd_bank_free_bank_o   (out_cmd_bank_free_bank_o),
+    .out_cmd_written_o          (out_cmd_written_o),
+    .out_cmd_written_kgroup_o   (out_cmd_written_kgroup_o),
+    .out_cmd_drain_fault_o      (out_cmd_drain_fault_o),
+    .out_cmd_drain_fault_pixel_o(out_cmd_drain_fault_pixel_o),
+    .credit_used_q              (u_walk.credit_used_q),
+    .discard_q                  (u_wr.discard_q),
+    .gate_in                    (u_wr.gate_in),
+    .res_valid                  (u_wr.res_valid_i),
+    .res_push                   (u_recheck.res_push),
+    .res_pop                    (u_recheck.pop),
+    .res_count                  (u_recheck.count_q),
+    .owed_q                     (u_wr.owed_q),
+    .req_push                   (req_push),
+    .req_count                  (req_count),
+    .tile_push                  (tile_push),
+    .tile_count                 (u_wr.tile_count),
+    .beat_push                  (u_wr.beat_in),
+    .beat_count                 (u_wr.beat_count)
 );

@@ -40,12 +40,12 @@ module mnt_out_walk #(
     input  wire [$clog2(REQ_DEPTH+1)-1:0] req_count_i,
     output wire                           tile_push_o,
     output wire [                    8:0] tile_kgroup_o,
-    output wire [          $clog2(8*N):0] tile_reqs_o,
 
     // beat credits and tile completion
     input wire beat_pop_i,
+    input wire beat_drop_i,
     input wire credit_clear_i,
-    input wire written_i,
+    input wire tile_done_i,
 
     output wire idle_o
 );
@@ -116,7 +116,6 @@ module mnt_out_walk #(
   // open request
   reg [REQ_PIX_W-1:0] open_pix_q;
   reg [ADDR_W-1:0] open_addr_q;
-  reg [PIX_CNT_W-1:0] tile_reqs_q;
 
   // outputs
   reg rd_en_q;
@@ -131,7 +130,6 @@ module mnt_out_walk #(
   reg [LEN_W-1:0] req_len_q;
   reg tile_push_q;
   reg [KG_W-1:0] tile_kgroup_q;
-  reg [PIX_CNT_W-1:0] tile_count_q;
 
   // credits and tiles in flight
   reg [CREDIT_W-1:0] credit_used_q;
@@ -226,7 +224,7 @@ module mnt_out_walk #(
           next_wait_q <= next_wait_q - 1'b1;
         end
         tiles_q <= tiles_q + {{(TILE_CNT_W - 1) {1'b0}}, take} -
-            {{(TILE_CNT_W - 1) {1'b0}}, written_i};
+            {{(TILE_CNT_W - 1) {1'b0}}, tile_done_i};
       end
     end
   end
@@ -243,12 +241,10 @@ module mnt_out_walk #(
       act_ox_q <= {DIM_W{1'b0}};
       gap_q <= 2'd0;
       open_pix_q <= {REQ_PIX_W{1'b0}};
-      tile_reqs_q <= {PIX_CNT_W{1'b0}};
     end else if (cmd_abort_i || cmd_layer_start_i) begin
       act_valid_q <= 1'b0;
       gap_q <= 2'd0;
       open_pix_q <= {REQ_PIX_W{1'b0}};
-      tile_reqs_q <= {PIX_CNT_W{1'b0}};
     end else if (start) begin
       act_valid_q <= 1'b1;
       act_bank_q <= next_bank_q;
@@ -258,7 +254,6 @@ module mnt_out_walk #(
       act_pixel_q <= {PIX_W{1'b0}};
       act_ox_q <= next_ox_q;
       open_pix_q <= {REQ_PIX_W{1'b0}};
-      tile_reqs_q <= {PIX_CNT_W{1'b0}};
       if (gap_q != 2'd0) begin
         gap_q <= gap_q - 1'b1;
       end
@@ -269,8 +264,7 @@ module mnt_out_walk #(
       act_ox_q <= row_end ? {DIM_W{1'b0}} : act_ox_q + 1'b1;
       gap_q <= cmd_cfg_raw_i ? 2'd3 : 2'd1;
       if (close) begin
-        open_pix_q  <= {REQ_PIX_W{1'b0}};
-        tile_reqs_q <= tile_end ? {PIX_CNT_W{1'b0}} : tile_reqs_q + 1'b1;
+        open_pix_q <= {REQ_PIX_W{1'b0}};
       end else begin
         open_pix_q <= open_pix_q + 1'b1;
       end
@@ -312,7 +306,6 @@ module mnt_out_walk #(
       req_len_q <= {LEN_W{1'b0}};
       tile_push_q <= 1'b0;
       tile_kgroup_q <= {KG_W{1'b0}};
-      tile_count_q <= {PIX_CNT_W{1'b0}};
     end else begin
       rd_en_q <= issue;
       req_push_q <= issue && close;
@@ -331,12 +324,12 @@ module mnt_out_walk #(
       end
       if (issue && tile_end) begin
         tile_kgroup_q <= act_kgroup_q;
-        tile_count_q  <= tile_reqs_q + 1'b1;
       end
     end
   end
 
-  // beats reserved in the pipeline and the beat buffer
+  // beats reserved in the pipeline and the beat buffer, a gated beat returns its credit
+  // at the gate
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_used_q <= {CREDIT_W{1'b0}};
@@ -345,7 +338,7 @@ module mnt_out_walk #(
     end else begin
       credit_used_q <= credit_used_q +
           (issue ? (cmd_cfg_raw_i ? BEATS_RAW : BEATS_INT8) : {CREDIT_W{1'b0}}) -
-          {{(CREDIT_W - 1) {1'b0}}, beat_pop_i};
+          {{(CREDIT_W - 1) {1'b0}}, beat_pop_i} - {{(CREDIT_W - 1) {1'b0}}, beat_drop_i};
     end
   end
 
@@ -364,7 +357,6 @@ module mnt_out_walk #(
   assign req_len_o = req_len_q;
   assign tile_push_o = tile_push_q;
   assign tile_kgroup_o = tile_kgroup_q;
-  assign tile_reqs_o = tile_count_q;
 
   assign idle_o = !next_valid_q && !act_valid_q && !rd_en_q && !req_push_q && !tile_push_q;
 

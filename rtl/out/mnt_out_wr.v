@@ -16,14 +16,22 @@ module mnt_out_wr #(
     output wire [$clog2(REQ_DEPTH+1)-1:0] req_count_o,
     input  wire                           tile_push_i,
     input  wire [                    8:0] tile_kgroup_i,
-    input  wire [          $clog2(8*N):0] tile_reqs_i,
 
-    // finished beats
+    // finished beats, the last beat of a pixel marked
     input  wire           beat_push_i,
     input  wire [8*N-1:0] beat_data_i,
     input  wire [  N-1:0] beat_strb_i,
     input  wire           beat_last_i,
+    input  wire           beat_end_i,
     output wire           beat_pop_o,
+    output wire           beat_drop_o,
+
+    // re-check result of the pixel at the gate
+    input  wire                   res_valid_i,
+    input  wire                   res_bad_i,
+    input  wire                   res_tile_last_i,
+    input  wire [$clog2(8*N)-1:0] res_pixel_i,
+    output wire                   res_pop_o,
 
     output wire        out_dma_wr_valid_o,
     input  wire        dma_out_wr_ready_i,
@@ -36,9 +44,11 @@ module mnt_out_wr #(
     output wire [  N-1:0] out_dma_wd_strb_o,
     output wire           out_dma_wd_last_o,
 
-    input  wire       dma_out_wr_done_i,
-    output wire       written_o,
-    output wire [8:0] written_kgroup_o,
+    input  wire                   dma_out_wr_done_i,
+    output wire                   written_o,
+    output wire [            8:0] written_kgroup_o,
+    output wire                   fault_o,
+    output wire [$clog2(8*N)-1:0] fault_pixel_o,
 
     output wire quiet_o,
     output wire idle_o
@@ -51,63 +61,137 @@ module mnt_out_wr #(
 
   localparam integer LEN_W = 4;
   localparam integer REQ_W = ADDR_W + LEN_W;
-  localparam integer TILE_W = KG_W + PIX_CNT_W;
   localparam integer BEAT_W = 1 + STRB_W + WORD_W;
   localparam integer BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
   localparam integer REQ_CNT_W = $clog2(REQ_DEPTH + 1);
   localparam integer TILE_CNT_W = $clog2(TILE_DEPTH + 1);
+  localparam integer DONE_W = PIX_CNT_W + 1;
+  localparam integer VRD_BEATS = 0;
+  localparam integer VRD_PIXEL = VRD_BEATS + BEAT_CNT_W;
+  localparam integer VRD_TILE_LAST = VRD_PIXEL + PIX_W;
+  localparam integer VRD_DROP = VRD_TILE_LAST + 1;
+  localparam integer VRD_ENTRY_W = VRD_DROP + 1;
+  localparam integer END_REQS = 0;
+  localparam integer END_PIXEL = END_REQS + PIX_CNT_W;
+  localparam integer END_FAILED = END_PIXEL + PIX_W;
+  localparam integer END_ENTRY_W = END_FAILED + 1;
 
   // request queue head
   wire req_head_valid;
   wire [REQ_W-1:0] req_head;
   wire [ADDR_W-1:0] req_head_addr = req_head[REQ_W-1:LEN_W];
   wire [LEN_W-1:0] req_head_len = req_head[LEN_W-1:0];
-  wire [BEAT_CNT_W-1:0] req_head_beats = {{(BEAT_CNT_W - LEN_W) {1'b0}}, req_head_len} + 1'b1;
 
-  // tile queue head
+  // request verdict head, one verdict per request in request order
+  wire vrd_head_valid;
+  wire [VRD_ENTRY_W-1:0] vrd_head;
+  wire [REQ_CNT_W-1:0] vrd_count;
+  wire vrd_head_drop = vrd_head[VRD_DROP];
+  wire vrd_head_tile_last = vrd_head[VRD_TILE_LAST];
+  wire [PIX_W-1:0] vrd_head_pixel = vrd_head[VRD_PIXEL+:PIX_W];
+  wire [BEAT_CNT_W-1:0] vrd_head_beats = vrd_head[VRD_BEATS+:BEAT_CNT_W];
+
+  // tile queue heads, kgroup from the walk and the outcome from the request side
   wire tile_head_valid;
-  wire [TILE_W-1:0] tile_head;
-  wire [KG_W-1:0] tile_head_kgroup = tile_head[TILE_W-1:PIX_CNT_W];
-  wire [PIX_CNT_W-1:0] tile_head_reqs = tile_head[PIX_CNT_W-1:0];
+  wire [KG_W-1:0] tile_head_kgroup;
   wire [TILE_CNT_W-1:0] tile_count;
+  wire end_head_valid;
+  wire [END_ENTRY_W-1:0] end_head;
+  wire [TILE_CNT_W-1:0] end_count;
+  wire end_head_failed = end_head[END_FAILED];
+  wire [PIX_W-1:0] end_head_pixel = end_head[END_PIXEL+:PIX_W];
+  wire [PIX_CNT_W-1:0] end_head_reqs = end_head[END_REQS+:PIX_CNT_W];
 
   // beat buffer head
   wire beat_head_valid;
   wire [BEAT_W-1:0] beat_head;
   wire [BEAT_CNT_W-1:0] beat_count;
 
+  // gate
+  reg fail_q;
+  reg [PIX_W-1:0] fail_pixel_q;
+  reg [BEAT_CNT_W-1:0] req_beats_q;
+
   // presented request
   reg wr_valid_q;
   reg [ADDR_W-1:0] wr_addr_q;
   reg [LEN_W-1:0] wr_len_q;
 
-  // beats buffered and not yet claimed by a presented request
-  reg [BEAT_CNT_W-1:0] unclaimed_q;
-  // beats owed to requests the DMA has taken
+  // beats owed to requests the DMA has taken, and beats of dropped requests
   reg [BEAT_CNT_W-1:0] owed_q;
+  reg [BEAT_CNT_W-1:0] discard_q;
+  reg [PIX_CNT_W-1:0] tile_reqs_q;
 
-  reg [PIX_CNT_W-1:0] done_cnt_q;
+  reg [DONE_W-1:0] done_cnt_q;
   reg written_q;
   reg [KG_W-1:0] written_kgroup_q;
+  reg fault_q;
+  reg [PIX_W-1:0] fault_pixel_q;
 
-  // a request is presented once all its beats are buffered
+  wire queue_flush = cmd_abort_i || cmd_layer_start_i;
+
+  // no beat of a pixel that failed its re-check, or of a later pixel of the tile, is buffered,
+  // and a beat whose result is missing counts as failed
+  wire gate_in = beat_push_i && !cmd_abort_i;
+  wire gate_fail = fail_q || res_bad_i || !res_valid_i;
+  wire beat_in = gate_in && !gate_fail;
+  wire beat_drop = gate_in && gate_fail;
+  wire pixel_end = gate_in && beat_end_i;
+  wire [BEAT_CNT_W-1:0] req_beats_next = req_beats_q + {{(BEAT_CNT_W - 1) {1'b0}}, beat_in};
+  wire vrd_push = gate_in && beat_last_i;
+  wire [VRD_ENTRY_W-1:0] vrd_entry = {
+    gate_fail, res_tile_last_i, fail_q ? fail_pixel_q : res_pixel_i, req_beats_q
+  };
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= 1'b0;
+      fail_pixel_q <= {PIX_W{1'b0}};
+      req_beats_q <= {BEAT_CNT_W{1'b0}};
+    end else if (queue_flush) begin
+      fail_q <= 1'b0;
+      req_beats_q <= {BEAT_CNT_W{1'b0}};
+    end else begin
+      if (pixel_end) begin
+        fail_q <= gate_fail && !res_tile_last_i;
+        if (!fail_q) begin
+          fail_pixel_q <= res_pixel_i;
+        end
+      end
+      if (vrd_push) begin
+        req_beats_q <= {BEAT_CNT_W{1'b0}};
+      end else begin
+        req_beats_q <= req_beats_next;
+      end
+    end
+  end
+
+  // the head request goes to the DMA once its beats are all buffered, or is dropped with them
+  wire head_ready = req_head_valid && vrd_head_valid && !cmd_abort_i;
+  wire drop = head_ready && vrd_head_drop;
+  wire present = head_ready && !vrd_head_drop && (discard_q == {BEAT_CNT_W{1'b0}}) &&
+      (!wr_valid_q || dma_out_wr_ready_i);
+  wire req_pop = present || drop;
+  wire end_push = req_pop && vrd_head_tile_last;
+  wire [PIX_CNT_W-1:0] tile_reqs_next = tile_reqs_q + {{(PIX_CNT_W - 1) {1'b0}}, present};
   wire wr_take = wr_valid_q && dma_out_wr_ready_i;
-  wire present = req_head_valid && (unclaimed_q >= req_head_beats) &&
-      (!wr_valid_q || dma_out_wr_ready_i) && !cmd_abort_i;
   wire [BEAT_CNT_W-1:0] wr_beats = {{(BEAT_CNT_W - LEN_W) {1'b0}}, wr_len_q} + 1'b1;
 
-  // beats leave only for taken requests
+  // beats leave for taken requests, then discarded beats once nothing is owed ahead of them
   wire wd_valid = beat_head_valid && (owed_q != {BEAT_CNT_W{1'b0}});
   wire wd_take = wd_valid && dma_out_wd_ready_i;
-  wire beat_in = beat_push_i && !cmd_abort_i;
+  wire discard_pop = beat_head_valid && (discard_q != {BEAT_CNT_W{1'b0}}) &&
+      (owed_q == {BEAT_CNT_W{1'b0}}) && !wr_valid_q;
+  wire beat_pop = wd_take || discard_pop;
 
   // under abort the owed beats are sent, then the rest is dropped
   wire quiet = !wr_valid_q && (owed_q == {BEAT_CNT_W{1'b0}});
-  wire queue_flush = cmd_abort_i || cmd_layer_start_i;
   wire beat_flush = (cmd_abort_i && quiet) || cmd_layer_start_i;
 
-  // the head tile is written when its last request is done
-  wire tile_hit = tile_head_valid && (done_cnt_q == tile_head_reqs) && !cmd_abort_i;
+  // the head tile ends when every request it gave the DMA is done, dones beyond it are later tiles'
+  wire [DONE_W-1:0] end_head_done = {{(DONE_W - PIX_CNT_W) {1'b0}}, end_head_reqs};
+  wire tile_hit = tile_head_valid && end_head_valid && (done_cnt_q >= end_head_done) &&
+      !cmd_abort_i;
 
   mnt_out_fifo #(
       .WIDTH(REQ_W),
@@ -119,24 +203,54 @@ module mnt_out_wr #(
       .push_i     (req_push_i),
       .push_data_i({req_addr_i, req_len_i}),
       .pop_valid_o(req_head_valid),
-      .pop_i      (present),
+      .pop_i      (req_pop),
       .pop_data_o (req_head),
       .count_o    (req_count_o)
   );
 
   mnt_out_fifo #(
-      .WIDTH(TILE_W),
+      .WIDTH(VRD_ENTRY_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_vrd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (queue_flush),
+      .push_i     (vrd_push),
+      .push_data_i(vrd_entry),
+      .pop_valid_o(vrd_head_valid),
+      .pop_i      (req_pop),
+      .pop_data_o (vrd_head),
+      .count_o    (vrd_count)
+  );
+
+  mnt_out_fifo #(
+      .WIDTH(KG_W),
       .DEPTH(TILE_DEPTH)
   ) u_tile_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (queue_flush),
       .push_i     (tile_push_i),
-      .push_data_i({tile_kgroup_i, tile_reqs_i}),
+      .push_data_i(tile_kgroup_i),
       .pop_valid_o(tile_head_valid),
       .pop_i      (tile_hit),
-      .pop_data_o (tile_head),
+      .pop_data_o (tile_head_kgroup),
       .count_o    (tile_count)
+  );
+
+  mnt_out_fifo #(
+      .WIDTH(END_ENTRY_W),
+      .DEPTH(TILE_DEPTH)
+  ) u_end_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (queue_flush),
+      .push_i     (end_push),
+      .push_data_i({vrd_head_drop, vrd_head_pixel, tile_reqs_next}),
+      .pop_valid_o(end_head_valid),
+      .pop_i      (tile_hit),
+      .pop_data_o (end_head),
+      .count_o    (end_count)
   );
 
   mnt_out_fifo #(
@@ -149,7 +263,7 @@ module mnt_out_wr #(
       .push_i     (beat_in),
       .push_data_i({beat_last_i, beat_strb_i, beat_data_i}),
       .pop_valid_o(beat_head_valid),
-      .pop_i      (wd_take),
+      .pop_i      (beat_pop),
       .pop_data_o (beat_head),
       .count_o    (beat_count)
   );
@@ -172,41 +286,53 @@ module mnt_out_wr #(
   // beat accounting
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unclaimed_q <= {BEAT_CNT_W{1'b0}};
       owed_q <= {BEAT_CNT_W{1'b0}};
+      discard_q <= {BEAT_CNT_W{1'b0}};
+      tile_reqs_q <= {PIX_CNT_W{1'b0}};
     end else begin
-      if (beat_flush) begin
-        unclaimed_q <= {BEAT_CNT_W{1'b0}};
-      end else begin
-        unclaimed_q <= unclaimed_q + {{(BEAT_CNT_W - 1) {1'b0}}, beat_in} -
-            (present ? req_head_beats : {BEAT_CNT_W{1'b0}});
-      end
       owed_q <= owed_q + (wr_take ? wr_beats : {BEAT_CNT_W{1'b0}}) -
           {{(BEAT_CNT_W - 1) {1'b0}}, wd_take};
+      if (beat_flush) begin
+        discard_q <= {BEAT_CNT_W{1'b0}};
+      end else begin
+        discard_q <= discard_q + (drop ? vrd_head_beats : {BEAT_CNT_W{1'b0}}) -
+            {{(BEAT_CNT_W - 1) {1'b0}}, discard_pop};
+      end
+      if (queue_flush || end_push) begin
+        tile_reqs_q <= {PIX_CNT_W{1'b0}};
+      end else begin
+        tile_reqs_q <= tile_reqs_next;
+      end
     end
   end
 
   // write responses against the head tile
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_cnt_q <= {PIX_CNT_W{1'b0}};
+      done_cnt_q <= {DONE_W{1'b0}};
       written_q <= 1'b0;
       written_kgroup_q <= {KG_W{1'b0}};
+      fault_q <= 1'b0;
+      fault_pixel_q <= {PIX_W{1'b0}};
     end else begin
-      written_q <= tile_hit;
+      written_q <= tile_hit && !end_head_failed;
+      fault_q   <= tile_hit && end_head_failed;
       if (tile_hit) begin
         written_kgroup_q <= tile_head_kgroup;
+        fault_pixel_q <= end_head_pixel;
       end
       if (queue_flush) begin
-        done_cnt_q <= {PIX_CNT_W{1'b0}};
+        done_cnt_q <= {DONE_W{1'b0}};
       end else begin
-        done_cnt_q <= (tile_hit ? {PIX_CNT_W{1'b0}} : done_cnt_q) +
-            {{(PIX_CNT_W - 1) {1'b0}}, dma_out_wr_done_i};
+        done_cnt_q <= done_cnt_q - (tile_hit ? end_head_done : {DONE_W{1'b0}}) +
+            {{(DONE_W - 1) {1'b0}}, dma_out_wr_done_i};
       end
     end
   end
 
-  assign beat_pop_o = wd_take;
+  assign beat_pop_o = beat_pop;
+  assign beat_drop_o = beat_drop;
+  assign res_pop_o = pixel_end;
 
   assign out_dma_wr_valid_o = wr_valid_q;
   assign out_dma_wr_addr_o = wr_addr_q;
@@ -219,9 +345,13 @@ module mnt_out_wr #(
 
   assign written_o = written_q;
   assign written_kgroup_o = written_kgroup_q;
+  assign fault_o = fault_q;
+  assign fault_pixel_o = fault_pixel_q;
 
   assign quiet_o = quiet;
   assign idle_o = quiet && (cmd_abort_i || ((req_count_o == {REQ_CNT_W{1'b0}}) &&
-      (tile_count == {TILE_CNT_W{1'b0}}) && (beat_count == {BEAT_CNT_W{1'b0}}) && !written_q));
+      (vrd_count == {REQ_CNT_W{1'b0}}) && (tile_count == {TILE_CNT_W{1'b0}}) &&
+      (end_count == {TILE_CNT_W{1'b0}}) && (beat_count == {BEAT_CNT_W{1'b0}}) &&
+      (discard_q == {BEAT_CNT_W{1'b0}}) && !written_q && !fault_q));
 
 endmodule
