@@ -25,6 +25,8 @@ module mnt_array_chk #(
     input logic                    arr_acc_tile_last_o,
     input logic                    arr_acc_bank_o,
     input logic [ $clog2(8*N)-1:0] arr_acc_pixel_o,
+    input logic                    arr_acc_end_valid_o,
+    input logic                    arr_acc_end_bank_o,
 
     input logic       arr_acc_fault_valid_o,
     input logic       arr_acc_fault_bank_o,
@@ -43,6 +45,7 @@ module mnt_array_chk #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int AGE_MAX = 1 << 16;
+  localparam int SIDE_DEPTH = ARR_OUT_LAT + N;
 
   // sideband of the previous cycle
   logic valid_q;
@@ -61,6 +64,8 @@ module mnt_array_chk #(
   logic loaded_q;
   logic [1:0] load_tag_q;
   logic [ARR_OUT_LAT-1:0] valid_hist_q;
+  logic [SIDE_DEPTH-1:0] end_hist_q;
+  logic [SIDE_DEPTH-1:0] end_bank_hist_q;
   int warm;
 
   // assertions run from the cycle after reset, which keeps the reset an asynchronous net only
@@ -82,6 +87,8 @@ module mnt_array_chk #(
       loaded_q <= 1'b0;
       load_tag_q <= '0;
       valid_hist_q <= '0;
+      end_hist_q <= '0;
+      end_bank_hist_q <= '0;
       warm <= 0;
       live_q <= 1'b0;
     end else begin
@@ -104,6 +111,12 @@ module mnt_array_chk #(
         loaded_q <= 1'b0;
       end
       valid_hist_q <= {valid_hist_q[ARR_OUT_LAT-2:0], act_arr_valid_i};
+      // a tile ends at the port with the last pixel of its last pass
+      end_hist_q <= {
+        end_hist_q[SIDE_DEPTH-2:0],
+        valid_q && tile_last_q && (!act_arr_valid_i || act_arr_pass_first_i)
+      };
+      end_bank_hist_q <= {end_bank_hist_q[SIDE_DEPTH-2:0], bank_q};
       warm <= (warm < ARR_OUT_LAT + 1) ? warm + 1 : warm;
       live_q <= 1'b1;
     end
@@ -155,15 +168,17 @@ module mnt_array_chk #(
   assert property (@(posedge clk_i) disable iff (!live_q) wgt_arr_sh_valid_i && !sh_valid_q
       |-> wgt_arr_sh_row_i == 0);
   a_sh_row_step :
-  assert property (@(posedge clk_i) disable iff (!live_q) sh_valid_q && sh_row_q != LOG_N'(N - 1)
-      |-> wgt_arr_sh_valid_i && wgt_arr_sh_row_i == sh_row_q + 1'b1 &&
-      wgt_arr_sh_tag_i == sh_tag_q);
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      sh_valid_q && sh_row_q != LOG_N'(N - 1) && wgt_arr_sh_valid_i
+      |-> wgt_arr_sh_row_i == sh_row_q + 1'b1 && wgt_arr_sh_tag_i == sh_tag_q);
   a_sh_row_last :
   assert property (@(posedge clk_i) disable iff (!live_q) sh_valid_q && sh_row_q == LOG_N'(N - 1)
       |-> !wgt_arr_sh_valid_i);
+  // a load that stops early or that no pass takes is dropped by an abort, which the array
+  // cannot see
   a_sh_guard :
   assert property (@(posedge clk_i) disable iff (!live_q)
-      wgt_arr_sh_valid_i && wgt_arr_sh_row_i == 0 |-> pass_age >= ARR_SWAP_GUARD && !loaded_q);
+      wgt_arr_sh_valid_i && wgt_arr_sh_row_i == 0 |-> pass_age >= ARR_SWAP_GUARD);
   a_pass_loaded :
   assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
       loaded_q && load_age >= ARR_SH_LAT + 1 && act_arr_tag_i == load_tag_q);
@@ -196,6 +211,10 @@ module mnt_array_chk #(
   ));
   a_out_first_valid :
   assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_pass_first_o |-> arr_acc_valid_o);
+  a_out_end :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      arr_acc_end_valid_o == end_hist_q[SIDE_DEPTH-1] &&
+      (arr_acc_end_valid_o -> arr_acc_end_bank_o == end_bank_hist_q[SIDE_DEPTH-1]));
 
   // fault report
   a_fault_known :
@@ -239,6 +258,8 @@ bind mnt_array mnt_array_chk #(
     .arr_acc_tile_last_o  (arr_acc_tile_last_o),
     .arr_acc_bank_o       (arr_acc_bank_o),
     .arr_acc_pixel_o      (arr_acc_pixel_o),
+    .arr_acc_end_valid_o  (arr_acc_end_valid_o),
+    .arr_acc_end_bank_o   (arr_acc_end_bank_o),
     .arr_acc_fault_valid_o(arr_acc_fault_valid_o),
     .arr_acc_fault_bank_o (arr_acc_fault_bank_o),
     .arr_acc_fault_src_o  (arr_acc_fault_src_o),

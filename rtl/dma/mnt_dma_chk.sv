@@ -294,9 +294,10 @@ module mnt_dma_chk #(
       ((dma_cmd_err_code_o == CODE_WR_SLVERR || dma_cmd_err_code_o == CODE_WR_DECERR) &&
        int'(dma_cmd_err_client_o) == CLIENT_WRITE));
 
-  // quiet bus in reset
+  // quiet bus in reset; a flop that powers up set while the reset is already low is cleared only
+  // by the first clock edge in simulation, so the check samples at the falling edge
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |->
+  assert property (@(negedge clk_i) !rst_ni |->
       !axi_arvalid_o && !axi_awvalid_o && !axi_wvalid_o && !axi_rready_o && !axi_bready_o);
 
   // read tags

@@ -98,7 +98,9 @@ module mnt_wgt_chk #(
     if (!rst_ni) begin
       owed <= 0;
     end else begin
-      owed <= owed + (dma_hs ? int'(wgt_dma_rd_len_o) + 1 : 0) - int'(dma_wgt_rd_valid_i);
+      // the dma drops requests it has not issued under abort, so the count starts over
+      owed <= cmd_abort_i ? 0 :
+          owed + (dma_hs ? int'(wgt_dma_rd_len_o) + 1 : 0) - int'(dma_wgt_rd_valid_i);
     end
   end
   wire [LAND_PTR_W-1:0] occupancy = land_wr_q - commit_ptr_q;
