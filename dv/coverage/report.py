@@ -8,9 +8,11 @@ import re
 import sys
 
 LIMIT = 90.0
-RTL_SKIP = re.compile(r"_chk\.sv$")
+CHECKERS = re.compile(r"_chk\.sv$")
 FIELD = re.compile(r"\x01([^\x02]*)\x02([^\x01]*)")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+SPAN = re.compile(r"^(\d+)(?:-(\d+))?(?::([a-z_]+))?$")
+ARMS = {"block", "if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
 def parse_data(path):
@@ -31,58 +33,20 @@ def parse_data(path):
 def line_set(text):
     lines = set()
     for part in text.split(","):
-        if not part:
-            continue
-        low, _, high = part.partition("-")
-        lines.update(range(int(low), int(high or low) + 1))
+        if part:
+            low, _, high = part.partition("-")
+            lines.update(range(int(low), int(high or low) + 1))
     return lines
 
 
-def parse_exclusions(path, rtl_files):
-    rules = []
-    errors = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            words = text.split(None, 2)
-            where = f"{path}:{number}"
-            if len(words) < 3 or not words[2].strip():
-                errors.append(f"{where}: an exclusion needs a file, a line or range and a reason")
-                continue
-            name, span, reason = words
-            if not re.fullmatch(r"\d+(-\d+)?", span):
-                errors.append(f"{where}: '{span}' is not a line or a range")
-                continue
-            low, _, high = span.partition("-")
-            low, high = int(low), int(high or low)
-            if high < low:
-                errors.append(f"{where}: empty range {span}")
-                continue
-            if name not in rtl_files:
-                errors.append(f"{where}: {name} has no coverage points")
-                continue
-            rules.append({"where": where, "file": name, "low": low, "high": high,
-                          "reason": reason.strip(), "points": 0})
-    return rules, errors
-
-
-def excluded(rules, name, line):
-    for rule in rules:
-        if rule["file"] == name and rule["low"] <= line <= rule["high"]:
-            return rule
-    return None
-
-
 def code_points(points, rtl):
-    """Merges instances: one entry per source point, hit when any instance hit it."""
+    """One entry per source point, summed over instances, so it is hit when any instance is."""
     merged = {}
     prefix = rtl.rstrip("/") + "/"
     for fields, count in points:
         name = fields.get("f", "")
         kind = fields.get("t")
-        if kind not in ("line", "branch") or not name.startswith(prefix) or RTL_SKIP.search(name):
+        if kind not in ("line", "branch") or not name.startswith(prefix) or CHECKERS.search(name):
             continue
         key = (name, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
         entry = merged.setdefault(key, {"count": 0, "lines": set()})
@@ -91,28 +55,68 @@ def code_points(points, rtl):
     return merged
 
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+def parse_exclusions(path, rtl_files):
+    rules, errors = [], []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            where = f"{path}:{number}"
+            words = text.split(None, 2)
+            if len(words) < 3 or not words[2].strip():
+                errors.append(f"{where}: an exclusion needs a file, a line or range and a reason")
+                continue
+            name, span, reason = words
+            match = SPAN.match(span)
+            if not match:
+                errors.append(f"{where}: '{span}' is not a line, a range or a line with an arm")
+                continue
+            low = int(match.group(1))
+            high = int(match.group(2) or low)
+            arm = match.group(3)
+            if high < low or (arm and arm not in ARMS):
+                errors.append(f"{where}: '{span}' names no point")
+                continue
+            if name not in rtl_files:
+                errors.append(f"{where}: {name} has no coverage points")
+                continue
+            rules.append({"where": where, "file": name, "low": low, "high": high, "arm": arm,
+                          "span": span, "reason": reason.strip(), "points": 0})
+    return rules, errors
+
+
+def rule_for(rules, name, line, arm):
+    for rule in rules:
+        if rule["file"] == name and rule["low"] <= line <= rule["high"] and \
+                rule["arm"] in (None, arm):
+            return rule
+    return None
+
+
+def whole_line_excluded(rules, name, line):
+    return any(rule["file"] == name and rule["arm"] is None and rule["low"] <= line <= rule["high"]
+               for rule in rules)
 
 
 def code_table(merged, rules):
+    """An excluded point takes its lines with it. A line is hit when any point covering it is."""
     files = collections.defaultdict(lambda: {"lines": {}, "branches": [0, 0], "miss": []})
-    for (name, line, _, kind, arm), entry in sorted(merged.items()):
-        rule = excluded(rules, name, line)
+    for (name, line, _, _, arm), entry in sorted(merged.items()):
+        rule = rule_for(rules, name, line, arm)
         if rule:
             rule["points"] += 1
             continue
         record = files[name]
         hit = entry["count"] > 0
         for number in entry["lines"]:
-            if excluded(rules, name, number):
-                continue
-            record["lines"][number] = record["lines"].get(number, False) or hit
+            if not whole_line_excluded(rules, name, number):
+                record["lines"][number] = record["lines"].get(number, False) or hit
         if arm != "block":
             record["branches"][1] += 1
             record["branches"][0] += hit
         if not hit:
-            record["miss"].append(f"{line} {arm}")
+            record["miss"].append(f"{line}:{arm}")
     return files
 
 
@@ -122,29 +126,35 @@ def cover_groups(points):
         if fields.get("t") != "covergroup":
             continue
         path = fields["h"].split(".")
-        name = ".".join(path[:2])
-        bins = groups.setdefault(name, collections.OrderedDict())
-        bins[".".join(path[2:])] = bins.get(".".join(path[2:]), 0) + count
+        bins = groups.setdefault(".".join(path[:2]), collections.OrderedDict())
+        name = ".".join(path[2:])
+        bins[name] = bins.get(name, 0) + count
     return groups
 
 
 def read_tests(path):
     tests = []
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             if line.strip():
-                name, status, data, detail = line.rstrip("\n").split("\t")
-                tests.append((name, status, data, detail))
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) != 4:
+                    sys.exit(f"{path}:{number}: unparsed line")
+                tests.append(fields)
     return tests
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="merged coverage data")
-    parser.add_argument("--exclusions", required=True)
     parser.add_argument("--tests", required=True, help="test results written by run.py")
+    parser.add_argument("--exclusions", required=True)
     parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--misses", help="write every missed point to this file")
+    parser.add_argument("--misses", help="file for every point not hit")
     args = parser.parse_args()
 
     failures = []
@@ -153,7 +163,7 @@ def main():
         failures.append("no test was run")
     for name, status, data, detail in tests:
         if status == "skip":
-            print(f"skipped test {name}: {detail}")
+            print(f"not run: {name}, {detail}")
         elif status != "pass":
             failures.append(f"test {name} failed: {detail}")
         elif not os.path.isfile(data) or os.path.getsize(data) == 0:
@@ -163,71 +173,66 @@ def main():
     merged = code_points(points, args.rtl)
     if not merged:
         sys.exit(f"{args.data}: no line or branch points under {args.rtl}/")
-    rtl_files = {key[0] for key in merged}
-    rules, errors = parse_exclusions(args.exclusions, rtl_files)
+    rules, errors = parse_exclusions(args.exclusions, {key[0] for key in merged})
     failures += errors
     files = code_table(merged, rules)
     for rule in rules:
         if rule["points"] == 0:
-            failures.append(f"{rule['where']}: {rule['file']} {rule['low']}-{rule['high']} "
-                            "matches no coverage point")
+            failures.append(f"{rule['where']}: {rule['file']} {rule['span']} matches no point")
 
-    # code coverage per file
-    print(f"{'file':40s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}")
-    total_lines = [0, 0]
-    total_branches = [0, 0]
+    # lines and branches per file
+    print(f"{'file':36s} {'lines':>11s} {'%':>6s} {'branches':>11s} {'%':>6s}")
+    lines_total = [0, 0]
+    branches_total = [0, 0]
     for name in sorted(files):
         record = files[name]
-        lines_hit = sum(record["lines"].values())
-        lines_all = len(record["lines"])
-        branch_hit, branch_all = record["branches"]
-        total_lines[0] += lines_hit
-        total_lines[1] += lines_all
-        total_branches[0] += branch_hit
-        total_branches[1] += branch_all
-        print(f"{name:40s} {lines_hit:6d}/{lines_all:<6d} {percent(lines_hit, lines_all):6.1f} "
-              f"{branch_hit:6d}/{branch_all:<6d} {percent(branch_hit, branch_all):6.1f}")
-    print(f"{'total':40s} {total_lines[0]:6d}/{total_lines[1]:<6d} "
-          f"{percent(*total_lines):6.1f} {total_branches[0]:6d}/{total_branches[1]:<6d} "
-          f"{percent(*total_branches):6.1f}")
-
+        lines = [sum(record["lines"].values()), len(record["lines"])]
+        branches = record["branches"]
+        for total, part in ((lines_total, lines), (branches_total, branches)):
+            total[0] += part[0]
+            total[1] += part[1]
+        print(f"{name:36s} {lines[0]:5d}/{lines[1]:<5d} {percent(*lines):6.1f} "
+              f"{branches[0]:5d}/{branches[1]:<5d} {percent(*branches):6.1f}")
+    print(f"{'total':36s} {lines_total[0]:5d}/{lines_total[1]:<5d} {percent(*lines_total):6.1f} "
+          f"{branches_total[0]:5d}/{branches_total[1]:<5d} {percent(*branches_total):6.1f}")
     if args.misses:
         with open(args.misses, "w") as handle:
             for name in sorted(files):
                 for miss in files[name]["miss"]:
                     handle.write(f"{name} {miss}\n")
 
-    # exclusions
     print()
     for rule in rules:
-        print(f"excluded {rule['file']} {rule['low']}-{rule['high']} "
-              f"({rule['points']} points): {rule['reason']}")
+        with open(rule["file"], errors="replace") as handle:
+            source = handle.read().splitlines()
+        text = source[rule["low"] - 1].strip() if rule["low"] <= len(source) else ""
+        print(f"excluded {rule['file']} {rule['span']} ({rule['points']} points) '{text}': "
+              f"{rule['reason']}")
 
-    # cover points
+    # cover points of the test plan
     print()
     groups = cover_groups(points)
     if not groups:
         failures.append("no cover-point data")
     open_points = 0
     for name, bins in groups.items():
-        hit = sum(1 for count in bins.values() if count > 0)
-        state = "hit" if hit == len(bins) else "open"
-        open_points += state == "open"
-        line = f"cover {name:40s} {hit:3d}/{len(bins):<3d} {state}"
-        missing = [bin_name for bin_name, count in bins.items() if count == 0]
+        hit = sum(1 for count in bins.values() if count)
+        missing = [bin_name for bin_name, count in bins.items() if not count]
+        open_points += bool(missing)
+        line = f"cover {name:34s} {hit:3d}/{len(bins):<3d} {'open' if missing else 'hit'}"
         if missing:
-            line += "  missing " + " ".join(missing)
+            line += "  not hit: " + " ".join(missing)
         print(line)
-    print(f"cover points: {len(groups) - open_points} of {len(groups)} hit")
+    print(f"cover points hit: {len(groups) - open_points} of {len(groups)}")
 
+    line_pct = percent(*lines_total)
+    branch_pct = percent(*branches_total)
+    if line_pct < LIMIT or branch_pct < LIMIT:
+        failures.append(f"line or branch coverage below {LIMIT:.0f} %")
     print()
     for failure in failures:
         print(f"error: {failure}")
-    line_pct = percent(*total_lines)
-    branch_pct = percent(*total_branches)
     print(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %")
-    if line_pct < LIMIT or branch_pct < LIMIT:
-        failures.append(f"below {LIMIT:.0f} %")
     return 1 if failures else 0
 
 

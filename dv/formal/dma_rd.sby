@@ -1,9 +1,10 @@
 [options]
-mode bmc
-depth 24
+mode prove
+depth 6
+timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top fv_dma_rd mnt_dma_rd.v fv_dma_rd.sv

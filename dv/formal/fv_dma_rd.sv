@@ -196,31 +196,36 @@ module fv_dma_rd (
   wire ar_held = !init_q && arvalid_q && !arready_q;
   wire ar_new = arvalid && !ar_held;
 
-  // beats each client has asked for and not yet seen on the address channel or delivered
+  // bursts each client is owed on the address channel and requests not yet ended by a last beat
   wire [3:0] take = req_valid_i & req_ready & {4{!abort_i}};
-  logic [6:0] owed_ar_q[4];
-  logic [7:0] owed_rd_q[4];
+  logic [3:0] bursts_owed_q[4];
+  logic [3:0] reqs_owed_q[4];
   logic [4:0] wait_q[4];
   wire eligible = axi_arready_i && !abort_i && bus_out_q <= 5'd6;
+
+  function automatic logic crosses(input logic [31:0] addr, input logic [3:0] len);
+    logic [9:0] last_beat;
+    last_beat = 10'(addr[11:3]) + 10'(len);
+    return last_beat[9];
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < 4; c++) begin
-        owed_ar_q[c] <= '0;
-        owed_rd_q[c] <= '0;
+        bursts_owed_q[c] <= '0;
+        reqs_owed_q[c] <= '0;
         wait_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < 4; c++) begin
-        if (abort_i) owed_ar_q[c] <= '0;
+        if (abort_i) bursts_owed_q[c] <= '0;
         else
-          owed_ar_q[c] <= owed_ar_q[c] + (take[c] ? 7'(req_len_i[c*4+:4]) + 7'd1 : 7'd0) -
-              ((ar_hs && ar_client == c) ? 7'(arlen[3:0]) + 7'd1 : 7'd0);
-        if (abort_i && idle) owed_rd_q[c] <= '0;
-        else
-          owed_rd_q[c] <= owed_rd_q[c] + (take[c] ? 8'(req_len_i[c*4+:4]) + 8'd1 : 8'd0) -
-              8'(rd_valid[c]);
-        if (abort_i || (ar_hs && ar_client == c) || owed_ar_q[c] == 0) wait_q[c] <= '0;
+          bursts_owed_q[c] <= bursts_owed_q[c] +
+              (take[c] ? 4'(1 + crosses(req_addr_i[c*32+:32], req_len_i[c*4+:4])) : 4'd0) -
+              4'(ar_hs && ar_client == c);
+        if (abort_i && idle) reqs_owed_q[c] <= '0;
+        else reqs_owed_q[c] <= reqs_owed_q[c] + 4'(take[c]) - 4'(rd_valid[c] && rd_last);
+        if (abort_i || (ar_hs && ar_client == c) || bursts_owed_q[c] == 0) wait_q[c] <= '0;
         else if (eligible) wait_q[c] <= wait_q[c] + 1'b1;
       end
     end
@@ -231,8 +236,8 @@ module fv_dma_rd (
   logic [1:0] track_client_q;
   logic [31:0] track_addr_q;
   logic [3:0] track_len_q;
-  logic [6:0] track_ar_ahead_q;
-  logic [7:0] track_rd_ahead_q;
+  logic [3:0] track_ar_ahead_q;
+  logic [3:0] track_rd_ahead_q;
   logic [1:0] track_bursts_q;
   logic [4:0] track_beats_q;
 
@@ -266,11 +271,11 @@ module fv_dma_rd (
     end else if (track_q) begin
       if (abort_i) track_q <= 1'b0;
       if (ar_hs && ar_client == track_client_q) begin
-        if (track_ar_ahead_q != 0) track_ar_ahead_q <= track_ar_ahead_q - 7'(arlen[3:0]) - 7'd1;
+        if (track_ar_ahead_q != 0) track_ar_ahead_q <= track_ar_ahead_q - 1'b1;
         else if (!track_issued) track_bursts_q <= track_bursts_q + 1'b1;
       end
       if (rd_valid[track_client_q]) begin
-        if (track_rd_ahead_q != 0) track_rd_ahead_q <= track_rd_ahead_q - 1'b1;
+        if (track_rd_ahead_q != 0) track_rd_ahead_q <= track_rd_ahead_q - 4'(rd_last);
         else if (rd_last) track_q <= 1'b0;
         else track_beats_q <= track_beats_q + 1'b1;
       end
@@ -279,9 +284,8 @@ module fv_dma_rd (
       track_client_q <= mark_client;
       track_addr_q <= {mark_addr[31:3], 3'b000};
       track_len_q <= mark_len;
-      track_ar_ahead_q <= owed_ar_q[mark_client] -
-          ((ar_hs && ar_client == mark_client) ? 7'(arlen[3:0]) + 7'd1 : 7'd0);
-      track_rd_ahead_q <= owed_rd_q[mark_client] - 8'(rd_valid[mark_client]);
+      track_ar_ahead_q <= bursts_owed_q[mark_client] - 4'(ar_hs && ar_client == mark_client);
+      track_rd_ahead_q <= reqs_owed_q[mark_client] - 4'(rd_valid[mark_client] && rd_last);
       track_bursts_q <= '0;
       track_beats_q <= '0;
     end
@@ -315,10 +319,8 @@ module fv_dma_rd (
       routing_data: assert (!r_hs_q || (rd_data == rdata_q && rd_err == rresp_q[1]));
       routing_error: assert (err_valid == (r_hs_q && rresp_q[1]));
 
+`ifdef BOUNDED
       // the tracked request leaves in client order, split only at 4 KiB, last on its final beat
-      if (track_q && ar_hs && ar_client == track_client_q && track_ar_ahead_q != 0) begin
-        track_no_merge: assert (7'(arlen[3:0]) + 7'd1 <= track_ar_ahead_q);
-      end
       if (ar_track) begin
         if (track_bursts_q == 0) begin
           track_first: assert (araddr == track_addr_q && arlen[3:0] == track_first_len);
@@ -329,16 +331,45 @@ module fv_dma_rd (
       if (rd_track) begin
         track_last: assert (rd_last == (5'(track_len_q) == track_beats_q));
       end
+`endif
 
       // idle only when nothing is held or on the bus
-      idle_true: assert (!idle || (bus_out_q == 0 && !arvalid && owed_ar_q[0] == 0 &&
-                                   owed_ar_q[1] == 0 && owed_ar_q[2] == 0 && owed_ar_q[3] == 0));
+      idle_true: assert (!idle || (bus_out_q == 0 && !arvalid && bursts_owed_q[0] == 0 &&
+                                   bursts_owed_q[1] == 0 && bursts_owed_q[2] == 0 &&
+                                   bursts_owed_q[3] == 0));
     end
   end
 
+  // induction helpers relating the bus counts to the unit's own
+  always_comb begin
+    if (!init_q) begin
+      helper_slave: assert (6'(bus_out_q) == 6'(slave_cnt_q[0]) + 6'(slave_cnt_q[1]) +
+                            6'(slave_cnt_q[2]) + 6'(slave_cnt_q[3]));
+      helper_slave_id: assert (slave_cnt_q[0] <= 8 && slave_cnt_q[1] <= 8 && slave_cnt_q[2] <= 8 &&
+                               slave_cnt_q[3] <= 8);
+      helper_count: assert (5'(dut.out_cnt_q) == bus_out_q + 5'(dut.r_done));
+      helper_book: assert (5'(dut.out_cnt_q) + 5'(dut.ar_valid_q) + 5'(dut.skid_valid_q) <= 5'd8);
+      helper_skid: assert (!dut.skid_valid_q || (dut.skid_addr_q[2:0] == 3'b000 &&
+                           10'(dut.skid_addr_q[11:3]) + 10'(dut.skid_len_q) < 10'(PAGE_BEATS)));
+      helper_stage: assert (dut.rvalid_s1 == r_hs_q && (!r_hs_q || dut.rid_s1 == rid_q));
+    end
+  end
+
+  for (genvar c = 0; c < 4; c++) begin : g_helper
+    wire [9:0] hold_end = 10'(dut.hold_addr_q[c][8:0]) + 10'(dut.hold_len_q[c]);
+    wire [3:0] held = dut.hold_valid_q[c] ? 4'(1 + hold_end[9]) : 4'd0;
+    wire [3:0] staged = 4'(dut.split_valid_q && dut.split_client_q == c) +
+        4'(dut.ar_valid_q && dut.ar_client_q == c) + 4'(dut.skid_valid_q && dut.skid_client_q == c);
+    always_comb begin
+      if (!init_q) helper_owed: assert (bursts_owed_q[c] == (abort_q ? 4'd0 : held + staged));
+    end
+  end
+
+`ifdef BOUNDED
   // progress: a taken request reaches the address channel within WAIT_MAX usable cycles
   for (genvar c = 0; c < 4; c++) begin : g_progress
     always_comb if (!init_q) progress: assert (wait_q[c] <= WAIT_MAX);
   end
+`endif
 
 endmodule

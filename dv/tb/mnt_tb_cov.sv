@@ -110,15 +110,17 @@ module mnt_tb_cov #(
     cp_refused: coverpoint misaligned {bins full = {0}; bins misaligned = {1};}
   endgroup
 
-  // bus behaviour
+  // bus behaviour. RREADY is high whenever the block is out of reset, so the R channel is
+  // throttled only by gaps in RVALID inside a burst.
   covergroup cg_backpressure with function sample (int channel);
     cp_channel: coverpoint channel {
-      bins ar = {0}; bins aw = {1}; bins w = {2}; bins r = {3}; bins b = {4};
+      bins ar = {0}; bins aw = {1}; bins w = {2}; bins r_gap = {3}; bins b = {4};
     }
   endgroup
 
+  // a descriptor read never overlaps another read, so it has no bin
   covergroup cg_interleave with function sample (bit [3:0] id);
-    cp_id: coverpoint id {bins desc = {0}; bins param = {1}; bins wgt = {2}; bins act = {3};}
+    cp_id: coverpoint id {bins param = {1}; bins wgt = {2}; bins act = {3};}
   endgroup
 
   covergroup cg_split with function sample (bit write);
@@ -139,12 +141,14 @@ module mnt_tb_cov #(
   cg_split split_cov = new;
 
   bit in_reset;
+  bit reset_seen;
+  int since_release;
   bit bank_second[2];
   bit [31:0] last_lstat;
   int abort_window;
   int reads_open;
   int writes_open;
-  bit burst_open[16];
+  bit [15:0] burst_open;
   bit [31:0] page_end[2][16];
   int page_beats[2][16];
 
@@ -166,16 +170,21 @@ module mnt_tb_cov #(
     if (!sys.rst_n) begin
       if (!in_reset) reset_cov.sample(reads_open + writes_open != 0);
       in_reset = 1;
+      reset_seen = 1;
+      since_release = 0;
       bank_second = '{default: 0};
       last_lstat = 0;
       abort_window = 0;
       reads_open = 0;
       writes_open = 0;
-      burst_open = '{default: 0};
+      burst_open = '0;
       page_end = '{default: '{default: 0}};
       page_beats = '{default: '{default: 0}};
-    end else begin
+    end else if (!reset_seen || since_release < 2) begin
+      // before the first reset and until the block leaves reset two edges after the release
+      if (reset_seen) since_release++;
       in_reset = 0;
+    end else begin
       // layers and tiles
       if (probe.layer_start)
         layer_cov.sample(
@@ -222,7 +231,7 @@ module mnt_tb_cov #(
       if (axi.arvalid && !axi.arready) backpressure_cov.sample(0);
       if (axi.awvalid && !axi.awready) backpressure_cov.sample(1);
       if (axi.wvalid && !axi.wready) backpressure_cov.sample(2);
-      if (axi.rvalid && !axi.rready) backpressure_cov.sample(3);
+      if (!axi.rvalid && burst_open != 0) backpressure_cov.sample(3);
       if (axi.bvalid && !axi.bready) backpressure_cov.sample(4);
       if (axi.arvalid && axi.arready) begin
         reads_open++;

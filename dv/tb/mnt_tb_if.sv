@@ -3,7 +3,9 @@
 interface mnt_sys_if (
     input logic clk
 );
-  logic rst_n;
+  // the block powers up with its reset asserted, with an edge so that its flops see it
+  logic rst_n = 1'b1;
+  initial #1 rst_n = 1'b0;
 endinterface
 
 interface mnt_apb_if (

@@ -838,7 +838,7 @@ package mnt_tb_pkg;
     endfunction
 
     // verdict of tile t of k-group g, full recomputes both references
-    function mnt_verdict predict(int g, int t, mnt_acc_fault faults[$], bit [3:0] check_bits,
+    virtual function mnt_verdict predict(int g, int t, mnt_acc_fault faults[$], bit [3:0] check_bits,
                                  bit full = 0);
       int row[];
       int col[];
@@ -3388,6 +3388,7 @@ package mnt_tb_pkg;
 `include "ext/fault_tests.svh"
 `include "ext/cases_tests.svh"
 `include "ext/perf_tests.svh"
+`include "ext/cov_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3412,6 +3413,11 @@ package mnt_tb_pkg;
         "util_3x3s1", "util_3x3s2", "util_1x1": test_util(test);
         "cases": test_cases();
         "random_wide": test_random_wide();
+        "cov_shapes": test_cov_shapes();
+        "cov_abort_verdict": test_cov_abort_verdict();
+        "cov_error_collision": test_cov_error_collision();
+        "cov_log_overflow": test_cov_log_overflow();
+        "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer": test_fault(test);
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
       report_verdicts();

@@ -71,6 +71,8 @@ module tb;
       .fault_o      (probe.fault)
   );
 
+  mnt_tb_inject #(.N(N)) inject ();
+
   assign axi.wdata = 256'(wdata);
   assign axi.wstrb = 32'(wstrb);
 
@@ -119,7 +121,7 @@ module tb;
   // edges since rst_ni rose, the block leaves reset at the second
   logic reset_seen = 1'b0;
   logic [1:0] since_release;
-  always @(negedge sys.rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) if (!sys.rst_n) reset_seen <= 1'b1;
   always @(posedge clk or negedge sys.rst_n)
     if (!sys.rst_n) since_release <= 2'd0;
     else if (since_release != 2'd2) since_release <= since_release + 2'd1;
@@ -180,6 +182,8 @@ module tb;
   a_no_fault :
   assert property (@(posedge clk) running && !probe.fault_allowed |-> !probe.fault)
   else $error("fault_o high in a fault-free test");
+
+  mnt_tb_cov #(.N(N)) cov (.clk(clk), .sys(sys), .apb(apb), .axi(axi), .probe(probe));
 
   mnt_tests env;
   string test;

@@ -128,6 +128,39 @@
       return "";
     endfunction
 
+    static function string trim(string text);
+      int first, last;
+      first = 0;
+      last  = text.len() - 1;
+      while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
+      while (last >= first && (text[last] == " " || text[last] == "\t" || text[last] == "\n" ||
+                               text[last] == "\r"))
+        last--;
+      return first > last ? "" : text.substr(first, last);
+    endfunction
+
+    static function string folder_of(string path);
+      for (int i = path.len() - 1; i >= 0; i--) if (path[i] == "/") return path.substr(0, i);
+      return "";
+    endfunction
+
+    // case file names of a list, comment lines skipped
+    static function void read_list(string path, ref string files[$]);
+      int fd;
+      string line;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        mnt_report::error($sformatf("cannot open the case list %s", path));
+        return;
+      end
+      while ($fgets(line, fd) != 0) begin
+        line = trim(line);
+        if (line.len() == 0 || line[0] == "#") continue;
+        files.push_back({folder_of(path), line});
+      end
+      $fclose(fd);
+    endfunction
+
     function string str();
       return $sformatf("%s: R=%0d s=%0d pad=%0d/%0d C=%0d K=%0d in=%0dx%0d out=%0dx%0d", name, r,
                        stride, pad_top, pad_left, c, k, h_in, w_in, h_out, w_out);
@@ -153,7 +186,7 @@
       return a < b ? a : b;
     endfunction
 
-    // a count inside group count groups, mostly not a multiple of N
+    // a channel count that needs exactly the given number of groups, mostly not a multiple of N
     function int channels(mnt_rng rng, int groups);
       int pick;
       pick = rng.below(8);
@@ -231,6 +264,8 @@
         kg = rng.range(1, 2);
         words = sp_words / cg;
         cfg.h_in = rng.range(1, min2(words, prm::DIM_MAX));
+        if (rng.percent(50)) cfg.h_in = 1 << rng.below($clog2(min2(words, prm::DIM_MAX) + 1));
+        if (words / cfg.h_in > prm::DIM_MAX) cfg.h_in = (words + prm::DIM_MAX - 1) / prm::DIM_MAX;
         cfg.w_in = min2(words / cfg.h_in, prm::DIM_MAX);
       end else begin
         shape = "one pixel";

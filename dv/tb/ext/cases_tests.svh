@@ -1,36 +1,3 @@
-    static function string trim(string text);
-      int first, last;
-      first = 0;
-      last  = text.len() - 1;
-      while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
-      while (last >= first && (text[last] == " " || text[last] == "\t" || text[last] == "\n" ||
-                               text[last] == "\r"))
-        last--;
-      return first > last ? "" : text.substr(first, last);
-    endfunction
-
-    static function string folder_of(string path);
-      for (int i = path.len() - 1; i >= 0; i--) if (path[i] == "/") return path.substr(0, i);
-      return "";
-    endfunction
-
-    // case file names of a list, comment lines skipped
-    function void read_case_list(string path, ref string files[$]);
-      int fd;
-      string line;
-      fd = $fopen(path, "r");
-      if (fd == 0) begin
-        mnt_report::error($sformatf("cannot open the case list %s", path));
-        return;
-      end
-      while ($fgets(line, fd) != 0) begin
-        line = trim(line);
-        if (line.len() == 0 || line[0] == "#") continue;
-        files.push_back({folder_of(path), line});
-      end
-      $fclose(fd);
-    endfunction
-
     // a RAW layer holding the case's tensors, with random bytes in every unused input channel,
     // weight row and weight lane
     function mnt_layer case_layer(mnt_case cs);
@@ -172,7 +139,7 @@
       mnt_layer l;
       int ran, skipped;
       if (!$value$plusargs("CASES=%s", list_path)) list_path = "dv/tests/cases/list.txt";
-      read_case_list(list_path, files);
+      mnt_case::read_list(list_path, files);
       axi.timing.busy(rng);
       mnt_report::note({"memory: ", axi.timing.str()});
       set_irq_enable(4'h3);

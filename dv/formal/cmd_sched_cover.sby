@@ -1,0 +1,19 @@
+[options]
+mode cover
+depth 24
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top fv_cmd_sched mnt_ram_1r1w.v mnt_cmd_retry.v mnt_cmd_sched.v fv_cmd_sched.sv
+prep -top fv_cmd_sched
+
+[files]
+rtl/include/mnt_params.vh
+rtl/include/mnt_regs.vh
+rtl/common/mnt_ram_1r1w.v
+rtl/cmd/mnt_cmd_retry.v
+rtl/cmd/mnt_cmd_sched.v
+dv/formal/fv_cmd_sched.sv

@@ -1,0 +1,443 @@
+module fv_cmd_sched (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i,
+    input logic [15:0] cfg_layer_i,
+    input logic cfg_raw_i,
+    input logic [8:0] cfg_kg_i,
+    input logic [9:0] cfg_w_out_i,
+    input logic slot_split_i,
+    input logic [12:0] tiles_last_i,
+    input logic [6:0] last_pixels_i,
+    input logic [6:0] step_rows_i,
+    input logic [9:0] step_cols_i,
+    input logic wgt_ready_i,
+    input logic wgt_done_i,
+    input logic param_ready_i,
+    input logic param_done_i,
+    input logic job_ready_i,
+    input logic vrd_valid_i,
+    input logic [2:0] vrd_kind_i,
+    input logic [2:0] vrd_lane_i,
+    input logic [5:0] vrd_pixel_i,
+    input logic [31:0] vrd_syndrome_i,
+    input logic drain_ready_i,
+    input logic bank_free_i,
+    input logic complete_i,
+    input logic complete_fault_i,
+    input logic [5:0] fault_pixel_i
+);
+
+  localparam int RETRY_WAIT_MAX = 2;
+  localparam int RETRY_DEPTH = 8;
+  localparam int OUT_DEPTH = 4;
+
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] FEED = 2'd1;
+  localparam logic [1:0] KEPT = 2'd2;
+  localparam logic [1:0] OUT = 2'd3;
+
+  logic wgt_valid;
+  logic [8:0] wgt_kgroup;
+  logic [5:0] wgt_slot;
+  logic param_valid;
+  logic [8:0] param_kgroup;
+  logic job_valid;
+  logic [8:0] job_kgroup;
+  logic [5:0] job_slot;
+  logic [9:0] job_oy;
+  logic [9:0] job_ox;
+  logic [6:0] job_pixels;
+  logic job_bank;
+  logic job_retry;
+  logic vrd_ready;
+  logic drain_valid;
+  logic drain_bank;
+  logic [8:0] drain_kgroup;
+  logic [9:0] drain_oy;
+  logic [9:0] drain_ox;
+  logic [6:0] drain_pixels;
+  logic done;
+  logic quiet;
+  logic fail;
+  logic corrected;
+  logic retried;
+  logic log_push;
+  logic [15:0] log_layer;
+  logic [12:0] log_channel;
+  logic [19:0] log_tile;
+  logic log_retry;
+  logic [2:0] log_kind;
+  logic [17:0] log_pixel;
+  logic [31:0] log_syndrome;
+
+  // environment outputs shaped by the harness
+  logic layer_start;
+  logic vrd_bank;
+  logic bank_free_bank;
+  logic [8:0] written_kgroup;
+  logic written;
+  logic drain_fault;
+
+  mnt_cmd_sched #(
+      .N(8)
+  ) dut (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .layer_start_i           (layer_start),
+      .abort_i                 (abort_i),
+      .end_i                   (1'b0),
+      .cfg_layer_i             (cfg_layer_i),
+      .cfg_raw_i               (cfg_raw_i),
+      .cfg_kg_i                (cfg_kg_i),
+      .cfg_w_out_i             (cfg_w_out_i),
+      .slot_split_i            (slot_split_i),
+      .tiles_last_i            (tiles_last_i),
+      .last_pixels_i           (last_pixels_i),
+      .step_rows_i             (step_rows_i),
+      .step_cols_i             (step_cols_i),
+      .cmd_wgt_load_valid_o    (wgt_valid),
+      .wgt_cmd_load_ready_i    (wgt_ready_i),
+      .cmd_wgt_load_kgroup_o   (wgt_kgroup),
+      .cmd_wgt_load_slot_o     (wgt_slot),
+      .wgt_cmd_load_done_i     (wgt_done_i),
+      .cmd_out_param_valid_o   (param_valid),
+      .out_cmd_param_ready_i   (param_ready_i),
+      .cmd_out_param_kgroup_o  (param_kgroup),
+      .out_cmd_param_done_i    (param_done_i),
+      .cmd_act_job_valid_o     (job_valid),
+      .act_cmd_job_ready_i     (job_ready_i),
+      .cmd_act_job_kgroup_o    (job_kgroup),
+      .cmd_act_job_slot_o      (job_slot),
+      .cmd_act_job_oy_o        (job_oy),
+      .cmd_act_job_ox_o        (job_ox),
+      .cmd_act_job_pixels_o    (job_pixels),
+      .cmd_act_job_bank_o      (job_bank),
+      .cmd_act_job_retry_o     (job_retry),
+      .acc_cmd_vrd_valid_i     (vrd_valid_i),
+      .cmd_acc_vrd_ready_o     (vrd_ready),
+      .acc_cmd_vrd_bank_i      (vrd_bank),
+      .acc_cmd_vrd_kind_i      (vrd_kind_i),
+      .acc_cmd_vrd_lane_i      (vrd_lane_i),
+      .acc_cmd_vrd_pixel_i     (vrd_pixel_i),
+      .acc_cmd_vrd_syndrome_i  (vrd_syndrome_i),
+      .cmd_out_drain_valid_o   (drain_valid),
+      .out_cmd_drain_ready_i   (drain_ready_i),
+      .cmd_out_drain_bank_o    (drain_bank),
+      .cmd_out_drain_kgroup_o  (drain_kgroup),
+      .cmd_out_drain_oy_o      (drain_oy),
+      .cmd_out_drain_ox_o      (drain_ox),
+      .cmd_out_drain_pixels_o  (drain_pixels),
+      .out_cmd_bank_free_i     (bank_free_i),
+      .out_cmd_bank_free_bank_i(bank_free_bank),
+      .out_cmd_written_i       (written),
+      .out_cmd_written_kgroup_i(written_kgroup),
+      .out_cmd_drain_fault_i   (drain_fault),
+      .out_cmd_drain_fault_pixel_i(fault_pixel_i),
+      .done_o                  (done),
+      .quiet_o                 (quiet),
+      .fail_o                  (fail),
+      .corrected_o             (corrected),
+      .retried_o               (retried),
+      .log_push_o              (log_push),
+      .log_layer_o             (log_layer),
+      .log_channel_o           (log_channel),
+      .log_tile_o              (log_tile),
+      .log_retry_o             (log_retry),
+      .log_kind_o              (log_kind),
+      .log_pixel_o             (log_pixel),
+      .log_syndrome_o          (log_syndrome)
+  );
+
+  // reset, then one layer that starts in the first cycle after it
+  logic init_q = 1'b1;
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+    started_q <= !init_q;
+  end
+  always_comb assume (rst_ni == !init_q);
+  assign layer_start = !init_q && !started_q;
+
+  // a small layer whose configuration holds, and an abort level that stays once risen
+  logic [15:0] cfg_layer_q;
+  logic cfg_raw_q;
+  logic [8:0] cfg_kg_q;
+  logic [9:0] cfg_w_out_q;
+  logic slot_split_q;
+  logic [12:0] tiles_last_q;
+  logic [6:0] last_pixels_q;
+  logic [6:0] step_rows_q;
+  logic [9:0] step_cols_q;
+  logic abort_q;
+  always_ff @(posedge clk_i) begin
+    cfg_layer_q <= cfg_layer_i;
+    cfg_raw_q <= cfg_raw_i;
+    cfg_kg_q <= cfg_kg_i;
+    cfg_w_out_q <= cfg_w_out_i;
+    slot_split_q <= slot_split_i;
+    tiles_last_q <= tiles_last_i;
+    last_pixels_q <= last_pixels_i;
+    step_rows_q <= step_rows_i;
+    step_cols_q <= step_cols_i;
+    abort_q <= abort_i;
+  end
+  always_comb begin
+    assume (cfg_kg_i >= 1 && cfg_kg_i <= 3 && tiles_last_i <= 2);
+    assume (cfg_w_out_i != 0 && last_pixels_i != 0 && last_pixels_i <= 64);
+    if (!init_q) begin
+      assume (cfg_layer_i == cfg_layer_q && cfg_raw_i == cfg_raw_q && cfg_kg_i == cfg_kg_q);
+      assume (cfg_w_out_i == cfg_w_out_q && slot_split_i == slot_split_q);
+      assume (tiles_last_i == tiles_last_q && last_pixels_i == last_pixels_q);
+      assume (step_rows_i == step_rows_q && step_cols_i == step_cols_q);
+      if (abort_q) assume (abort_i);
+    end
+    if (init_q || layer_start) assume (!abort_i);
+  end
+
+  wire job_take = job_valid && job_ready_i;
+  wire vrd_take = vrd_valid_i && vrd_ready;
+  wire drain_take = drain_valid && drain_ready_i;
+  wire wgt_take = wgt_valid && wgt_ready_i;
+  wire param_take = param_valid && param_ready_i;
+
+  // loads complete in request order
+  logic [2:0] wgt_open_q;
+  logic [2:0] param_open_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgt_open_q <= '0;
+      param_open_q <= '0;
+    end else begin
+      wgt_open_q <= wgt_open_q + 3'(wgt_take) - 3'(wgt_done_i);
+      param_open_q <= param_open_q + 3'(param_take) - 3'(param_done_i);
+    end
+  end
+  always_comb begin
+    if (wgt_done_i) assume (wgt_open_q != 0);
+    if (param_done_i) assume (param_open_q != 0);
+  end
+
+  // feeder and accumulator: verdicts in job order, held until taken
+  logic [1:0] feed_bank_q;
+  logic [1:0] feed_cnt_q;
+  logic vrd_valid_q;
+  logic vrd_hs_q;
+  logic [2:0] vrd_kind_q;
+  logic [2:0] vrd_lane_q;
+  logic [5:0] vrd_pixel_q;
+  logic [31:0] vrd_syndrome_q;
+  assign vrd_bank = feed_bank_q[0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_cnt_q <= '0;
+      feed_bank_q <= '0;
+    end else begin
+      if (job_take && vrd_take) begin
+        feed_bank_q <= (feed_cnt_q == 2) ? {job_bank, feed_bank_q[1]} : {1'b0, job_bank};
+      end else if (job_take) begin
+        if (feed_cnt_q == 0) feed_bank_q[0] <= job_bank;
+        else feed_bank_q[1] <= job_bank;
+        feed_cnt_q <= feed_cnt_q + 1'b1;
+      end else if (vrd_take) begin
+        feed_bank_q <= {1'b0, feed_bank_q[1]};
+        feed_cnt_q <= feed_cnt_q - 1'b1;
+      end
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    vrd_valid_q <= vrd_valid_i;
+    vrd_hs_q <= vrd_take;
+    vrd_kind_q <= vrd_kind_i;
+    vrd_lane_q <= vrd_lane_i;
+    vrd_pixel_q <= vrd_pixel_i;
+    vrd_syndrome_q <= vrd_syndrome_i;
+  end
+  always_comb begin
+    if (vrd_valid_i) assume (feed_cnt_q != 0 && vrd_kind_i <= 3'd5);
+    if (!init_q && vrd_valid_q && !vrd_hs_q) begin
+      assume (vrd_valid_i && vrd_kind_i == vrd_kind_q && vrd_lane_i == vrd_lane_q);
+      assume (vrd_pixel_i == vrd_pixel_q && vrd_syndrome_i == vrd_syndrome_q);
+    end
+  end
+
+  // output stage: drains free their banks, then are written or fail the re-check, in order
+  logic out_bank_q[OUT_DEPTH];
+  logic [8:0] out_group_q[OUT_DEPTH];
+  logic [9:0] out_oy_q[OUT_DEPTH];
+  logic [9:0] out_ox_q[OUT_DEPTH];
+  logic [6:0] out_pixels_q[OUT_DEPTH];
+  logic out_retry_q[OUT_DEPTH];
+  logic [2:0] out_wr_q;
+  logic [2:0] out_free_q;
+  logic [2:0] out_done_q;
+  wire [1:0] out_head = out_done_q[1:0];
+  assign bank_free_bank = out_bank_q[out_free_q[1:0]];
+  assign written_kgroup = out_group_q[out_head];
+  assign written = complete_i && !complete_fault_i;
+  assign drain_fault = complete_i && complete_fault_i;
+  always_comb begin
+    if (out_wr_q - out_done_q == 3'(OUT_DEPTH)) assume (!drain_ready_i);
+    if (bank_free_i) assume (out_free_q != out_wr_q);
+    if (complete_i) assume (out_done_q != out_free_q);
+  end
+
+  // reference owner of each bank and record of its tile
+  logic [1:0] owner_q[2];
+  logic [8:0] tile_group_q[2];
+  logic [9:0] tile_oy_q[2];
+  logic [9:0] tile_ox_q[2];
+  logic [6:0] tile_pixels_q[2];
+  logic [1:0] tile_retry_q;
+
+  // failed first attempts waiting for their retry, in the order of failure
+  logic [8:0] retry_group_q[RETRY_DEPTH];
+  logic [9:0] retry_oy_q[RETRY_DEPTH];
+  logic [9:0] retry_ox_q[RETRY_DEPTH];
+  logic [6:0] retry_pixels_q[RETRY_DEPTH];
+  logic [2:0] retry_wr_q;
+  logic [2:0] retry_rd_q;
+  logic [3:0] retry_cnt_q;
+  logic [2:0] retry_wait_q;
+  wire retry_owed = retry_cnt_q != 0;
+
+  // a verdict takes effect in the cycle after it is taken, a drain fault two cycles after it
+  logic seen_q;
+  logic seen_bank_q;
+  logic [2:0] seen_kind_q;
+  wire seen_fail = seen_kind_q >= 3'd4;
+  wire seen_keep = seen_q && !abort_i && !seen_fail;
+  wire seen_retry = seen_q && !abort_i && seen_fail && !tile_retry_q[seen_bank_q];
+  wire seen_uncorr = seen_q && !abort_i && seen_fail && tile_retry_q[seen_bank_q];
+  logic [1:0] fault_q;
+  logic [1:0] fault_slot_q[2];
+  wire fault_act = fault_q[1] && !abort_i;
+  wire [1:0] fault_slot = fault_slot_q[1];
+  wire fault_retry = fault_act && !out_retry_q[fault_slot];
+  wire fault_uncorr = fault_act && out_retry_q[fault_slot];
+
+  // a new job or drain is one not held over from the previous cycle
+  logic job_valid_q;
+  logic job_ready_q;
+  logic drain_valid_q;
+  logic drain_ready_q;
+  always_ff @(posedge clk_i) begin
+    job_valid_q <= job_valid;
+    job_ready_q <= job_ready_i;
+    drain_valid_q <= drain_valid;
+    drain_ready_q <= drain_ready_i;
+  end
+  wire job_new = job_valid && !(!init_q && job_valid_q && !job_ready_q);
+  wire drain_new = drain_valid && !(!init_q && drain_valid_q && !drain_ready_q);
+  wire bank_open = owner_q[0] == FREE || owner_q[1] == FREE;
+  wire job_open = !job_valid || job_ready_i;
+  wire retry_issue = job_new && job_retry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q[0] <= FREE;
+      owner_q[1] <= FREE;
+      tile_retry_q <= '0;
+      retry_wr_q <= '0;
+      retry_rd_q <= '0;
+      retry_cnt_q <= '0;
+      retry_wait_q <= '0;
+      seen_q <= 1'b0;
+      seen_bank_q <= 1'b0;
+      seen_kind_q <= '0;
+      fault_q <= '0;
+      out_wr_q <= '0;
+      out_free_q <= '0;
+      out_done_q <= '0;
+    end else begin
+      seen_q <= vrd_take;
+      if (vrd_take) begin
+        seen_bank_q <= vrd_bank;
+        seen_kind_q <= vrd_kind_i;
+      end
+      fault_q <= {fault_q[0], drain_fault};
+      fault_slot_q[0] <= out_head;
+      fault_slot_q[1] <= fault_slot_q[0];
+
+      for (int b = 0; b < 2; b++) begin
+        if (job_new && job_bank == b) begin
+          owner_q[b] <= FEED;
+          tile_group_q[b] <= job_kgroup;
+          tile_oy_q[b] <= job_oy;
+          tile_ox_q[b] <= job_ox;
+          tile_pixels_q[b] <= job_pixels;
+          tile_retry_q[b] <= job_retry;
+        end
+        if (seen_q && seen_bank_q == b) owner_q[b] <= seen_keep ? KEPT : FREE;
+        if (drain_take && drain_bank == b) owner_q[b] <= OUT;
+        if (bank_free_i && bank_free_bank == b) owner_q[b] <= FREE;
+      end
+
+      // drained tiles keep their record until they complete
+      if (drain_take) begin
+        out_bank_q[out_wr_q[1:0]] <= drain_bank;
+        out_group_q[out_wr_q[1:0]] <= tile_group_q[drain_bank];
+        out_oy_q[out_wr_q[1:0]] <= tile_oy_q[drain_bank];
+        out_ox_q[out_wr_q[1:0]] <= tile_ox_q[drain_bank];
+        out_pixels_q[out_wr_q[1:0]] <= tile_pixels_q[drain_bank];
+        out_retry_q[out_wr_q[1:0]] <= tile_retry_q[drain_bank];
+        out_wr_q <= out_wr_q + 1'b1;
+      end
+      if (bank_free_i) out_free_q <= out_free_q + 1'b1;
+      if (complete_i) out_done_q <= out_done_q + 1'b1;
+
+      if (seen_retry) begin
+        retry_group_q[retry_wr_q] <= tile_group_q[seen_bank_q];
+        retry_oy_q[retry_wr_q] <= tile_oy_q[seen_bank_q];
+        retry_ox_q[retry_wr_q] <= tile_ox_q[seen_bank_q];
+        retry_pixels_q[retry_wr_q] <= tile_pixels_q[seen_bank_q];
+      end else if (fault_retry) begin
+        retry_group_q[retry_wr_q] <= out_group_q[fault_slot];
+        retry_oy_q[retry_wr_q] <= out_oy_q[fault_slot];
+        retry_ox_q[retry_wr_q] <= out_ox_q[fault_slot];
+        retry_pixels_q[retry_wr_q] <= out_pixels_q[fault_slot];
+      end
+      retry_wr_q <= retry_wr_q + 3'(seen_retry || fault_retry);
+      retry_rd_q <= retry_rd_q + 3'(retry_issue);
+      retry_cnt_q <= retry_cnt_q + 4'(seen_retry || fault_retry) - 4'(retry_issue && retry_owed);
+      if (!retry_owed || retry_issue) retry_wait_q <= '0;
+      else if (bank_open && job_open && !abort_i) retry_wait_q <= retry_wait_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      // a bank is given to one tile at a time
+      job_bank_free: assert (!job_new || owner_q[job_bank] == FREE);
+      job_not_aborted: assert (!job_new || !abort_q);
+
+      // a drain only after a kept verdict for that bank
+      drain_kept: assert (!drain_new || owner_q[drain_bank] == KEPT);
+
+      // a failed first attempt is retried once, ahead of new tiles, in the order of failure
+      if (retry_issue) begin
+        retry_owed_first: assert (retry_owed);
+        retry_record: assert (job_kgroup == retry_group_q[retry_rd_q] && job_oy == retry_oy_q[retry_rd_q] &&
+                              job_ox == retry_ox_q[retry_rd_q] && job_pixels == retry_pixels_q[retry_rd_q]);
+      end
+      retry_first: assert (!(job_new && !job_retry && retry_owed));
+      uncorrectable: assert (fail == (seen_uncorr || fault_uncorr));
+      one_failure: assert (!((seen_q && !abort_i && seen_fail) && fault_act));
+
+      // a pending retry is issued as soon as a bank and the job port are free
+      retry_progress: assert (retry_wait_q <= RETRY_WAIT_MAX);
+    end
+  end
+
+  // reachability of the checked events
+  always_comb begin
+    if (!init_q) begin
+      reach_drain: cover (drain_new);
+      reach_retry: cover (retry_issue);
+      reach_fault_retry: cover (retry_issue && retry_cnt_q == 2);
+      reach_uncorrectable: cover (fail);
+      reach_fault_uncorrectable: cover (fault_uncorr);
+    end
+  end
+
+endmodule
