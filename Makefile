@@ -10,7 +10,7 @@ ONLY ?= .
 export MNT_SIM := $(SIM)
 export MNT_SIM_RANDOM := $(call SIM_RANDOM_STATE,SEED)
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants synth cases clean
 
 ci: lint test elab mutants
 
@@ -49,6 +49,10 @@ synth:
 	    { tail -20 $(BUILD)/synth/n$$size.log; exit 1; }; \
 	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size | tee $(BUILD)/synth/n$$size/summary.txt || exit 1; \
 	done
+
+cases:
+	python3 -m venv $(BUILD)/cases/venv && $(BUILD)/cases/venv/bin/pip install -q numpy onnx onnxruntime
+	$(BUILD)/cases/venv/bin/python dv/tests/gen_cases.py --out dv/tests/cases
 
 clean:
 	rm -rf $(BUILD)

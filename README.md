@@ -62,13 +62,22 @@ Results are written under `build/`.
 
 ## Measured results
 
-The figures below were measured by the make target named with each.
+Each figure was measured by the make target named with it, at N = 32 unless stated. The utilization runs use the testbench memory with a fixed latency of 100 cycles for read data and write responses and no backpressure, and count cycles from the descriptor read to the last write response.
 
-| Figure | Value | Target |
-|---|---|---|
-| Regression (`make test`) | see the closing line of the run | all pass |
+| Figure | Value | Target | Target of `make` |
+|---|---|---|---|
+| MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.6 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
+| MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 81.9 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
+| MAC utilization, 1×1, C = K = 256, 28×28 | 78.9 % | ≥ 80 % | `test` (`top_util_1x1_n32`), missed |
+| Worst verdict latency after a tile's last accumulation | 11 cycles | ≤ 48 | `test` (every top-level test) |
+| Synthesized cells, N = 32 | 743,780 | | `synth` |
+| Synthesized cells, N = 8 | 283,317 | | `synth` |
+| Timing at 2.5 ns, slow corner, N = 32 | met by 54 ps by the synthesis layout estimate | met | `synth` |
+| Check and duplicated logic, N = 32 | 14.3 % of cells | ≤ 8 % | `synth`, missed |
 
 ## Known issues
 
-- The accumulator word of a tile is not checked between its last write and the drain (design review DR-14). An upset of a stored word in that window reaches memory.
-- Utilization, verdict latency and synthesis figures are not yet recorded here.
+- MAC utilization of the 1×1 layer with C = K = 256 at 28×28 is 78.9 %, below the 80 % target. The input load is limited by the feeder's landing buffer, which keeps fewer read beats outstanding than the memory latency needs, and the 16-pixel last tile of each k-group cannot hide the drain of the tile before it.
+- Check and duplicated logic take 14.3 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies (36,349 cells), the row checker (22,481), the exit-sum check with its input-sum queue (19,873), the checksum column (13,588) and the input sums (6,370). `make synth` prints the breakdown.
+- The synthesis timing figure is the tool's layout estimate. Before repair, the write-mask pins of the accumulator macros are driven by unbuffered nets of high fan-out and show up to −1.3 ns of slack in the raw path report. Place and route (`make pnr`) has not been run.
+- A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
