@@ -421,7 +421,7 @@ In a fault-free tile every syndrome is zero. The engine keeps two copies of the 
      - any other pattern
      - retry
 
-A retry computes the tile again from the same weights and inputs. The verdict of the second attempt is handled like the first, except that a second CHECKER or UNCORR verdict ends the layer with code UNCORRECTABLE: ``fault_o`` rises, the tile is never written, and the layer ends through the clean abort. Two corrupted values in one tile always give at least two nonzero syndromes in one direction, so they are never corrected.
+A retry computes the tile again from the same weights and inputs. The verdict of the second attempt is handled like the first, except that a second CHECKER or UNCORR verdict ends the layer with code UNCORRECTABLE: ``fault_o`` rises, the tile is never written, and the layer ends through the clean abort. Two corrupted accumulators of lanes 0 to N − 1 in one tile always give at least two nonzero syndromes in one direction, so they are never corrected.
 
 The stored accumulators are checked once more as the tile is written. Before a pixel is written, the sum of its N accumulators must equal its stored checksum-column value, and if it does not, neither that pixel nor any later pixel of the tile is written and the tile is handled like one with a CHECKER verdict (the drain re-check).
 
@@ -458,7 +458,7 @@ The error log is a FIFO of 16 entries. An entry is appended for every verdict ot
      - 31:0
      - syndrome
 
-The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone.
+The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone.
 
 Requests that meet
 ------------------
