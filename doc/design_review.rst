@@ -16,79 +16,79 @@ The architecture was reviewed before design work by readers who had only the req
      - A weight byte in the store flips at rest, w[5][7], and channel 5 is nonzero at one pixel only. The array and the row checker read the same wrong weight and the filter was built from the bus, so a single column syndrome appears and the wrong value is written as good data.
      - serious
      - Every weight row read for the shadow load is summed again and compared with both stored filter copies. A mismatch sets the tile's checker-fault flag.
-     - not yet covered
+     - top-level tests ``fault_dr1_n8`` and ``fault_dr1_n32``
    * - DR-2
      - An activation register inside the array flips in a row whose only nonzero weight is one output channel. The checksum column sees the same wrong value, so only one row syndrome appears and the tile is written as good data.
      - serious
      - The activations leaving the checksum column are summed per row and pass and compared with the feeder's input sums.
-     - not yet covered
+     - ``fault_dr2_n8``, ``fault_dr2_n32``
    * - DR-3
      - With P above 32, a tile of the next k-group takes the free bank and waits for weights that load only after the current k-group is released, while the current k-group's last tile needs a retry. The retry waits forever.
      - serious
      - Tiles are issued only for a resident k-group, a pending retry takes the next free bank first, and release and layer end count tiles written.
-     - not yet covered
+     - ``fault_dr3_n8`` (P = 45)
    * - DR-4
      - The last tile of a k-group is retried after the next k-group has started. A weight loader that follows its own order feeds the retry the wrong slots.
      - serious
      - The feeder names the slot of every pass in its handshake with the weight loader, and the row checker takes the slot from the pass's input-sum record.
-     - not yet covered
+     - ``fault_dr4_n8``
    * - DR-5
      - One upset in a filter copy of a resident slot, or in a filter builder while the slot arrives, fails every tile that uses the slot, and the retry fails too.
      - serious
      - Builder transients are filtered by comparing the two builders as each beat arrives and summing the beat again on a mismatch. An upset at rest in the filter store is found at every use and ends the layer as uncorrectable with nothing written silently. Slots are not fetched again during a layer, because a fetch would race with the other bank's tile of the same k-group.
-     - not yet covered
+     - ``fault_dr5_n8`` (builder glitch and filter-store upset)
    * - DR-6
      - The mandated checks are estimated at 10 to 13 % of the cells at N = 32, above the 8 % budget.
      - serious
      - Every check is sized exactly and sits in its own module so that synthesis counts it. The share is measured and, if above 8 %, listed as a missed target. No mandated check is removed.
-     - not yet covered (synthesis not yet run)
+     - ``make synth``: 14.3 % at N = 32, a missed target listed in the README
    * - DR-7
      - C = 48 after a layer with K = 48 leaves stale bytes in channels 16 to 31 of plane 1. Input sums taken from the scratchpad word instead of the driven bytes make every row syndrome fire.
      - serious
      - The input sum of a row is the sum of the bytes driven into that row after padding and channel zeroing.
-     - top-level test ``conv3x3`` (stale bytes in unused input channels)
+     - ``top_conv3x3_n8``, ``top_cases_n8`` and ``top_random_wide_n8_s*`` (stale bytes in unused input channels)
    * - DR-8
      - Waiting for the whole shadow load before a pass makes every short pass about 68 cycles long.
      - minor
      - A pass starts once shadow row 0 is written, and rows are written one per cycle ahead of the swap.
-     - not yet covered (utilization runs)
+     - ``top_util_3x3s2_n32`` and ``top_util_1x1_n32``
    * - DR-9
      - A 512-cycle drain does not hide behind tiles of two passes, and the short last tile of a k-group cannot cover the next drain.
      - minor
      - The performance budget counts drains as hidden only behind tiles of three or more passes and counts the k-group boundary.
-     - not yet covered (utilization runs)
+     - ``top_util_3x3s1_n32``, ``top_util_3x3s2_n32`` and ``top_util_1x1_n32``
    * - DR-10
      - The stride-2 target depends on memory latency, and fails near 200 cycles of read latency.
      - minor
      - Targets are measured with the testbench memory at a fixed 100-cycle latency and no backpressure.
-     - not yet covered (utilization runs)
+     - the utilization tests, whose memory has a fixed latency of 100 cycles
    * - DR-11
      - A full stuck-at campaign on the 8 × 8 build does not fit the CI time.
      - minor
      - CI runs a fixed sample, and the full fault list runs under its own make target. Both figures are reported.
-     - not yet covered
+     - not covered yet: the stuck-at fault simulation target is not built
    * - DR-12
      - A reset of the engine while the interconnect still owes it data or responses hangs the fabric or delivers stale responses after reset.
      - minor
      - The interface specification requires the port to be reset with the engine, or software to abort and wait for idle before reset.
-     - top-level test ``reset``
+     - ``top_reset_n8``, ``top_reset_n32`` and ``fault_reset_n8`` (reset during a retry with writes outstanding)
    * - DR-13
      - Bit 7 of the sideband pixel index flips before lane 0 in pass 5. Data and checksum lanes move together to the wrong entry, every column still matches its checksum and every row sum is unchanged, so all syndromes are zero and the wrong values are written as clean.
      - serious
      - After the checksum lane the sideband is compared with an expected value generated independently from a per-pass record. A mismatch sets the tile's checker-fault flag.
-     - not yet covered
+     - ``fault_dr13_n8``, ``fault_dr13_n32``
    * - DR-14
      - The final value of a lane is written to the bank and fed to the syndromes in parallel. A write that is corrupted, or a word that flips in the bank before the drain, is never seen by the checks, and the wrong value is written as clean.
      - serious
      - The output stage re-checks the column identity of every pixel it reads from the bank. From the first pixel that fails, nothing more of the tile reaches the write buffer, and the tile is retried like one with a CHECKER verdict, or ends the layer as uncorrectable on its second attempt. A COL_CHECK verdict repairs the checksum lane's word of its pixel first, so that every tile that leaves its bank satisfies the identity exactly.
-     - not yet covered
+     - ``fault_dr14_n8``, ``fault_dr14_n32``
    * - DR-15
      - K = 33 leaves one live channel in the second k-group. The pass-first flag into array row 7 is lost, so the whole row, checksum cell included, keeps the previous pass's weights. Column syndromes stay zero and one row syndrome appears, so the wrong data is written as "row-check fault, data good".
      - serious
      - Every checksum-column cell keeps the pass tag of its weight, and the tag is compared with the pass tag travelling with the data. A mismatch sets the checker-fault flag.
-     - not yet covered
+     - ``fault_dr15_n8``, ``fault_dr15_n32``, ``fault_tag_layer_n8`` (known failure: the pass tag restarts with the layer)
    * - DR-16
      - With P = 1 and two full tiles back to back, the row reference of tile 0 is folded into the syndrome row registers after the low lanes already hold tile 1's values, so both fault-free tiles flag.
      - serious
      - The row checker accumulates the reference over the whole tile and hands it over once. Each lane captures its row sum into a snapshot at the tile's last pixel, and a tile's last pass is started only when the snapshot of the previous tile will be free in time.
-     - not yet covered
+     - ``fault_dr16_n8``, ``fault_dr16_n32``
