@@ -45,6 +45,9 @@ The RTL is written once for a parameter ``N`` and is built at N = 32 (the produc
      - ``SP_WORDS`` words in 8 banks
      - 8,192
      - 2,048
+   * - Activation landing buffer
+     - 2 banks × 256 words × 256 bits
+     - fakeram7_256x256
    * - Weight store
      - 64 slots of N rows
      - 64 KiB
@@ -151,10 +154,10 @@ Cell (r, k) copies its shadow weight into its active weight at the end of cycle 
 
 The sideband travels through the array in a delay line next to the data. The array also keeps its own record of every pass, taken at its input: the valid and pass-first flags of each cycle in a second delay line, and the tile flags, bank and pass tag of each pass in a small queue. The record is used wherever a lost flag would do lasting harm.
 
-* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with the record. A disagreeing pixel is dropped (``arr_acc_valid`` stays low in its cycle), so a value never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
-* Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record. Every difference is reported on ``arr_acc_fault`` as a sideband fault of the bank that the record names, which also covers every pixel dropped at the output.
-* The exit sums of each row are summed and closed over the valid pixels and pass boundaries of the record, so they stay paired with the feeder's input sums after a sideband upset.
-* The end of every tile is taken from the record alone. In cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 of a tile's last pass, ``arr_acc_end_valid`` pulses with the tile's bank on ``arr_acc_end_bank``.
+* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with the record. A disagreeing pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault of the bank that the record names. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
+* Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record, and every difference is reported in the same way.
+* Each row's exit sum follows the valid pixels and pass boundaries of the record, so it stays paired with the feeder's input sums after a sideband upset.
+* The end of every tile is taken from the record alone. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``.
 
 Pass starts are at least ``PASS_MIN_PERIOD`` cycles apart, and a shorter pass is followed by idle cycles, so that one pixel of two passes reaches an accumulator lane at least that far apart. The feeder starts a tile's pass only when the rows it reads are resident in the scratchpad, its input-sum buffer is free and the shadow is ready.
 
@@ -175,7 +178,7 @@ Accumulator and verdict
 
 Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives, and the row syndrome is the snapshot minus the row reference.
 
-A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is its row reference accepted and its verdict prepared. The accumulator also finds the end in its own sideband, as the checksum lane's final value of the last pixel of the last pass, which falls two cycles after ``arr_acc_end_valid`` in the same cycle as the record's end. When the two do not agree for a bank, that bank's tile is flagged as a sideband fault. An upset of the sideband can therefore never leave a tile without a verdict, and a tile whose own view of its end is wrong ends with CHECKER.
+A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is its row reference accepted. The accumulator compares this end with the one in its own sideband, the last pixel of the last pass as it leaves the checksum lane, which in a fault-free tile comes one cycle after ``arr_acc_end_valid``. A bank for which the two disagree is flagged as a sideband fault. A sideband upset therefore never leaves a tile without a verdict, and a tile whose own end is wrong gets the verdict CHECKER.
 
 The checker-fault flags from the array, from the end comparison and from the weight loader are sticky per bank and are cleared when that bank's verdict is issued. The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is presented no later than ``VERDICT_MAX_LAT`` cycles after the tile's last accumulation, which is the checksum lane's last pixel of the last pass. A single data error is corrected in the bank before the verdict is presented, A[k][p] − e in place of A[k][p]. A COL_CHECK verdict means that the checksum lane's word of pixel p is wrong, so it is repaired in the same way before the verdict is presented, A[N][p] + col[p] in place of A[N][p]. After every verdict that lets the tile be written, each pixel's stored words therefore satisfy the column identity exactly, and the output stage checks this again. ``acc_act_syn_done`` pulses when the verdict has been taken.
 

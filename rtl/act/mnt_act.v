@@ -66,13 +66,14 @@ module mnt_act #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer A = SP_ADDR_W;
   localparam integer XY_W = (DIM_W + 2 > SP_ADDR_W) ? DIM_W + 2 : SP_ADDR_W;
   localparam integer BANK_W = SP_ADDR_W - 3;
-  localparam integer LAND_DEPTH = 64;
+  // landing buffer of two banks, each the size of one single-port macro
+  localparam integer LAND_DEPTH = (N >= 32) ? 512 : 256;
   localparam integer DRAIN = (N - 1) + ARR_OUT_LAT + N + 8;
   localparam integer DRAIN_W = $clog2(DRAIN + 1);
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN[DRAIN_W-1:0];
@@ -470,7 +471,6 @@ module mnt_act #(
   ) u_isum (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .cmd_layer_start_i   (cmd_layer_start_i),
       .cmd_abort_i         (cmd_abort_i),
       .act_arr_data_i      (act_arr_data_o),
       .walk_valid_i        (walk_valid),

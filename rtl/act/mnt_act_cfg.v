@@ -24,7 +24,7 @@ module mnt_act_cfg #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer A = SP_ADDR_W;
@@ -93,11 +93,11 @@ module mnt_act_cfg #(
   end
 
   // constants from the stable configuration
-  wire [A-1:0] pad_term0 = cmd_cfg_pad_top_i[0] ? w_in_a : {A{1'b0}};
-  wire [A-1:0] pad_term1 = cmd_cfg_pad_top_i[1] ? {w_in_a[A-2:0], 1'b0} : {A{1'b0}};
-  wire [A-1:0] pad_term2 = cmd_cfg_pad_top_i[2] ? {w_in_a[A-3:0], 2'b00} : {A{1'b0}};
+  wire [  A-1:0] pad_term0 = cmd_cfg_pad_top_i[0] ? w_in_a : {A{1'b0}};
+  wire [  A-1:0] pad_term1 = cmd_cfg_pad_top_i[1] ? {w_in_a[A-2:0], 1'b0} : {A{1'b0}};
+  wire [  A-1:0] pad_term2 = cmd_cfg_pad_top_i[2] ? {w_in_a[A-3:0], 2'b00} : {A{1'b0}};
   wire [LOG_N:0] c_low_wide = {1'b0, cmd_cfg_c_low_i};
-  wire [N-1:0] keep;
+  wire [  N-1:0] keep;
 
   genvar byte_idx;
   generate

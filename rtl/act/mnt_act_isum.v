@@ -3,7 +3,6 @@ module mnt_act_isum #(
 ) (
     clk_i,
     rst_ni,
-    cmd_layer_start_i,
     cmd_abort_i,
     act_arr_data_i,
     walk_valid_i,
@@ -28,14 +27,13 @@ module mnt_act_isum #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer META_W = SLOT_W + 3;
 
   input wire clk_i;
   input wire rst_ni;
-  input wire cmd_layer_start_i;
   input wire cmd_abort_i;
   input wire [WORD_W-1:0] act_arr_data_i;
   input wire walk_valid_i;
@@ -58,10 +56,10 @@ module mnt_act_isum #(
   output wire isum_free_o;
 
   // pixel control, delayed one cycle per row to follow the skew
-  reg [N-1:1] valid_q;
-  reg [N-1:1] first_q;
-  reg [N-1:1] last_q;
-  reg [N-1:1] buf_q;
+  reg  [N-1:1] valid_q;
+  reg  [N-1:1] first_q;
+  reg  [N-1:1] last_q;
+  reg  [N-1:1] buf_q;
   wire [N-1:0] row_valid = {valid_q, walk_valid_i};
   wire [N-1:0] row_first = {first_q, walk_pass_first_i};
   wire [N-1:0] row_last = {last_q, walk_pass_last_i};
@@ -81,7 +79,7 @@ module mnt_act_isum #(
     end
   end
 
-  // two sum buffers, picked by pass parity
+  // two sum buffers, picked by the parity of the pass tag, which runs on across layers
   wire [N*ISUM_W-1:0] sums0;
   wire [N*ISUM_W-1:0] sums1;
 
@@ -126,16 +124,12 @@ module mnt_act_isum #(
   reg [1:0] full_q;
   reg head_q;
   wire head_full = head_q ? full_q[1] : full_q[0];
+  // under abort the sums are dropped, which frees the buffer for passes still in flight
   wire release_head = head_full && (rck_act_ready_i || cmd_abort_i);
   wire done_now = row_valid[N-1] && row_last[N-1];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q     <= 1'b0;
-      done_buf_q <= 1'b0;
-      full_q     <= 2'b00;
-      head_q     <= 1'b0;
-    end else if (cmd_layer_start_i) begin
       done_q     <= 1'b0;
       done_buf_q <= 1'b0;
       full_q     <= 2'b00;

@@ -43,7 +43,7 @@ module mnt_act_job #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer A = SP_ADDR_W;
@@ -139,6 +139,8 @@ module mnt_act_job #(
   wire [DIM_W-1:0] div_diff = div_shift[DIM_W-1:0] - cmd_cfg_w_out_i;
 
   // origin terms, all in the signed input coordinate width
+  // Scratchpad addresses are kept modulo the scratchpad size. A row above the input gives a
+  // wrapped address, which is correct again once the walk reaches a resident row.
   wire [XY_W-1:0] oy_x = {{(XY_W - DIM_W) {1'b0}}, oy_q};
   wire [XY_W-1:0] ox_x = {{(XY_W - DIM_W) {1'b0}}, ox_q};
   wire [XY_W-1:0] oy_s = cmd_cfg_stride2_i ? {oy_x[XY_W-2:0], 1'b0} : oy_x;
@@ -220,19 +222,19 @@ module mnt_act_job #(
           end
         end
         ST_SUM: begin
-          state_q   <= ST_FIN;
+          state_q <= ST_FIN;
           oy_last_q <= {2'b00, oy_q} + {1'b0, div_quo_q};
-          row_q     <= oy_w_in_s - cfg_pad_rows_i;
-          ix_q      <= ox_s - pad_left_x;
-          iy_q      <= oy_s - pad_top_x;
-          dwrap_q   <= cfg_w_step_i - ox_s[A-1:0];
-          rem_q     <= cfg_w_out_m1_i - ox_q;
-          wrap_q    <= (ox_q == cfg_w_out_m1_i);
-          pixm1_q   <= pixels_q[PIX_W-1:0] - {{(PIX_W - 1) {1'b0}}, 1'b1};
-          one_q     <= (pixels_q == {{(PIX_CNT_W - 1) {1'b0}}, 1'b1});
+          row_q <= oy_w_in_s - cfg_pad_rows_i;
+          ix_q <= ox_s - pad_left_x;
+          iy_q <= oy_s - pad_top_x;
+          dwrap_q <= cfg_w_step_i - ox_s[A-1:0];
+          rem_q <= cfg_w_out_m1_i - ox_q;
+          wrap_q <= (ox_q == cfg_w_out_m1_i);
+          pixm1_q <= pixels_q[PIX_W-1:0] - {{(PIX_W - 1) {1'b0}}, 1'b1};
+          one_q <= (pixels_q == {{(PIX_CNT_W - 1) {1'b0}}, 1'b1});
           gap_q     <= ((pixels_q > PERIOD_PIX) ? pixels_q : PERIOD_PIX) -
               {{(PIX_CNT_W - 1) {1'b0}}, 1'b1};
-          long_q    <= ({1'b0, pixels_q} >= OVERLAP_PIX);
+          long_q <= ({1'b0, pixels_q} >= OVERLAP_PIX);
         end
         ST_FIN: begin
           state_q <= ST_HOLD;

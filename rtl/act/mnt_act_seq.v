@@ -57,7 +57,7 @@ module mnt_act_seq #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer A = SP_ADDR_W;
@@ -274,12 +274,11 @@ module mnt_act_seq #(
       bufs_q       <= 2'd0;
       gap_q        <= {PIX_CNT_W{1'b0}};
     end else if (cmd_layer_start_i) begin
+      // the pass tag and the sum buffers run on from the previous layer
       req_valid_q  <= 1'b0;
       req_done_q   <= 1'b0;
       wait_pulse_q <= 1'b0;
-      tag_q        <= 2'd0;
       await_q      <= 2'd0;
-      bufs_q       <= 2'd0;
       gap_q        <= {PIX_CNT_W{1'b0}};
     end else begin
       if (cmd_abort_i || req_fire) begin
@@ -304,8 +303,10 @@ module mnt_act_seq #(
         tag_q <= tag_q + 2'd1;
       end
 
-      await_q <= await_q + {1'b0, go && pass_last_q} - {1'b0, acc_act_syn_done_i};
-      bufs_q  <= bufs_q + {1'b0, go} - {1'b0, isum_free_i};
+      // a verdict of an earlier layer does not count
+      await_q <= await_q + {1'b0, go && pass_last_q} -
+          {1'b0, acc_act_syn_done_i && (await_q != 2'd0)};
+      bufs_q <= bufs_q + {1'b0, go} - {1'b0, isum_free_i};
 
       if (go) begin
         gap_q <= job_gap_q;

@@ -16,7 +16,7 @@ module mnt_act_sp #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer A = SP_ADDR_W;
@@ -61,28 +61,45 @@ module mnt_act_sp #(
     end
   endgenerate
 
-  // bank select and channel keep, one cycle after the read
+  // bank select in two levels, four banks each, then channel keep
+  localparam integer HALF = SP_BANKS / 2;
+
   reg [SP_BANKS-1:0] sel_s2;
   reg cg_last_s2;
+  reg cg_last_s3;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_s2     <= {SP_BANKS{1'b0}};
       cg_last_s2 <= 1'b0;
+      cg_last_s3 <= 1'b0;
     end else begin
       sel_s2     <= walk_rd_en_i;
       cg_last_s2 <= walk_cg_last_i;
+      cg_last_s3 <= cg_last_s2;
     end
   end
 
-  reg [WORD_W-1:0] picked;
+  reg [WORD_W-1:0] picked_low;
+  reg [WORD_W-1:0] picked_high;
   integer sel_idx;
 
   always @(*) begin
-    picked = {WORD_W{1'b0}};
-    for (sel_idx = 0; sel_idx < SP_BANKS; sel_idx = sel_idx + 1) begin
-      picked = picked | (bank_rdata[sel_idx] & {WORD_W{sel_s2[sel_idx]}});
+    picked_low  = {WORD_W{1'b0}};
+    picked_high = {WORD_W{1'b0}};
+    for (sel_idx = 0; sel_idx < HALF; sel_idx = sel_idx + 1) begin
+      picked_low  = picked_low | (bank_rdata[sel_idx] & {WORD_W{sel_s2[sel_idx]}});
+      picked_high = picked_high | (bank_rdata[HALF+sel_idx] & {WORD_W{sel_s2[HALF+sel_idx]}});
     end
+  end
+
+  // the select is one-hot and unselected halves are zero, so the second level is an or
+  reg [WORD_W-1:0] low_s3;
+  reg [WORD_W-1:0] high_s3;
+
+  always @(posedge clk_i) begin
+    low_s3  <= picked_low;
+    high_s3 <= picked_high;
   end
 
   wire [WORD_W-1:0] keep_bits;
@@ -90,21 +107,21 @@ module mnt_act_sp #(
   genvar byte_idx;
   generate
     for (byte_idx = 0; byte_idx < N; byte_idx = byte_idx + 1) begin : g_keep
-      assign keep_bits[8*byte_idx+:8] = {8{cfg_keep_i[byte_idx] || !cg_last_s2}};
+      assign keep_bits[8*byte_idx+:8] = {8{cfg_keep_i[byte_idx] || !cg_last_s3}};
     end
   endgenerate
 
-  reg [WORD_W-1:0] word_s3;
+  reg [WORD_W-1:0] word_s4;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_s3 <= {WORD_W{1'b0}};
+      word_s4 <= {WORD_W{1'b0}};
     end else begin
-      word_s3 <= picked & keep_bits;
+      word_s4 <= (low_s3 | high_s3) & keep_bits;
     end
   end
 
   assign sp_wr_go_o = wr_go;
-  assign sp_word_o  = word_s3;
+  assign sp_word_o  = word_s4;
 
 endmodule

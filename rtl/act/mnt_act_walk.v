@@ -43,7 +43,7 @@ module mnt_act_walk #(
 
   /* verilator lint_off UNUSEDPARAM */
   // shared size list, not every entry is used here
-`include "mnt_params.vh"
+  `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer A = SP_ADDR_W;
@@ -216,6 +216,16 @@ module mnt_act_walk #(
   reg [1:0] tag_s3;
   reg [SLOT_W-1:0] slot_s3;
 
+  reg valid_s4;
+  reg pass_first_s4;
+  reg pass_last_s4;
+  reg tile_first_s4;
+  reg tile_last_s4;
+  reg bank_s4;
+  reg [PIX_W-1:0] pixel_s4;
+  reg [1:0] tag_s4;
+  reg [SLOT_W-1:0] slot_s4;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_en_s1      <= {SP_BANKS{1'b0}};
@@ -248,6 +258,15 @@ module mnt_act_walk #(
       pixel_s3      <= {PIX_W{1'b0}};
       tag_s3        <= 2'd0;
       slot_s3       <= {SLOT_W{1'b0}};
+      valid_s4      <= 1'b0;
+      pass_first_s4 <= 1'b0;
+      pass_last_s4  <= 1'b0;
+      tile_first_s4 <= 1'b0;
+      tile_last_s4  <= 1'b0;
+      bank_s4       <= 1'b0;
+      pixel_s4      <= {PIX_W{1'b0}};
+      tag_s4        <= 2'd0;
+      slot_s4       <= {SLOT_W{1'b0}};
     end else begin
       rd_en_s1      <= rd ? ({{(SP_BANKS - 1) {1'b0}}, 1'b1} << wk_addr_q[2:0]) : {SP_BANKS{1'b0}};
       rd_addr_s1    <= wk_addr_q[A-1:3];
@@ -281,21 +300,31 @@ module mnt_act_walk #(
       pixel_s3      <= pixel_s2;
       tag_s3        <= tag_s2;
       slot_s3       <= slot_s2;
+
+      valid_s4      <= valid_s3;
+      pass_first_s4 <= pass_first_s3;
+      pass_last_s4  <= pass_last_s3;
+      tile_first_s4 <= tile_first_s3;
+      tile_last_s4  <= tile_last_s3;
+      bank_s4       <= bank_s3;
+      pixel_s4      <= pixel_s3;
+      tag_s4        <= tag_s3;
+      slot_s4       <= slot_s3;
     end
   end
 
   assign walk_rd_en_o      = rd_en_s1;
   assign walk_rd_addr_o    = rd_addr_s1;
   assign walk_cg_last_o    = cg_last_s1;
-  assign walk_valid_o      = valid_s3;
-  assign walk_pass_first_o = pass_first_s3;
-  assign walk_pass_last_o  = pass_last_s3;
-  assign walk_tile_first_o = tile_first_s3;
-  assign walk_tile_last_o  = tile_last_s3;
-  assign walk_bank_o       = bank_s3;
-  assign walk_pixel_o      = pixel_s3;
-  assign walk_tag_o        = tag_s3;
-  assign walk_slot_o       = slot_s3;
-  assign walk_busy_o       = wk_valid_q || valid_s1 || valid_s2 || valid_s3;
+  assign walk_valid_o      = valid_s4;
+  assign walk_pass_first_o = pass_first_s4;
+  assign walk_pass_last_o  = pass_last_s4;
+  assign walk_tile_first_o = tile_first_s4;
+  assign walk_tile_last_o  = tile_last_s4;
+  assign walk_bank_o       = bank_s4;
+  assign walk_pixel_o      = pixel_s4;
+  assign walk_tag_o        = tag_s4;
+  assign walk_slot_o       = slot_s4;
+  assign walk_busy_o       = wk_valid_q || valid_s1 || valid_s2 || valid_s3 || valid_s4;
 
 endmodule
