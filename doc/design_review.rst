@@ -86,7 +86,7 @@ The architecture was reviewed before design work by readers who had only the req
      - K = 33 leaves one live channel in the second k-group. The pass-first flag into array row 7 is lost, so the whole row, checksum cell included, keeps the previous pass's weights. Column syndromes stay zero and one row syndrome appears, so the wrong data is written as "row-check fault, data good".
      - serious
      - Every checksum-column cell keeps the pass tag of its weight, and the tag is compared with the pass tag travelling with the data. A mismatch sets the checker-fault flag.
-     - ``fault_dr15_n8``, ``fault_dr15_n32``, ``fault_tag_layer_n8`` (known failure: the pass tag restarts with the layer)
+     - ``fault_dr15_n8``, ``fault_dr15_n32``, ``fault_tag_layer_n8``, ``fault_tag_layer_n32``
    * - DR-16
      - With P = 1 and two full tiles back to back, the row reference of tile 0 is folded into the syndrome row registers after the low lanes already hold tile 1's values, so both fault-free tiles flag.
      - serious

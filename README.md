@@ -66,9 +66,9 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 
 | Figure | Value | Target | Target of `make` |
 |---|---|---|---|
-| MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.6 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
-| MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 81.9 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
-| MAC utilization, 1×1, C = K = 256, 28×28 | 78.9 % | ≥ 80 % | `test` (`top_util_1x1_n32`), missed |
+| MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.4 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
+| MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
+| MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
 | Worst verdict latency after a tile's last accumulation | 11 cycles | ≤ 48 | `test` (every top-level test) |
 | Synthesized cells, N = 32 | 743,780 | | `synth` |
 | Synthesized cells, N = 8 | 283,317 | | `synth` |
@@ -78,8 +78,6 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 ## Known issues
 
 - Single upsets of the sideband that travels with the data through the array are not all handled: a lost tile-last flag on the last pixel of a tile, or a lost pass-first flag in the short last tile of a k-group, hangs the layer (tests `fault_side_last_n8`, `fault_side_first_n8`); a lost pass-first or valid flag leaves the exit-sum check out of step, so later fault-free tiles fail and the layer ends as uncorrectable (`fault_side_first_exit_n8`, `fault_side_valid_n8`); and a flipped bank bit lets the accumulator write into a bank that the output stage is draining, so a tile that passed its checks is written with a wrong value (`fault_side_bank_early_n8`, `fault_side_bank_early_n32`).
-- The pass tag restarts at every layer start instead of counting from reset, so a lost pass-first flag in the first pass of a layer that follows a one-pass layer gives a ROW_CHECK verdict with wrong data (`fault_tag_layer_n8`, `fault_tag_layer_n32`).
-- MAC utilization of the 1×1 layer with C = K = 256 at 28×28 is 78.9 %, below the 80 % target. The input load is limited by the feeder's landing buffer, which keeps fewer read beats outstanding than the memory latency needs, and the 16-pixel last tile of each k-group cannot hide the drain of the tile before it.
 - Check and duplicated logic take 14.3 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies (36,349 cells), the row checker (22,481), the exit-sum check with its input-sum queue (19,873), the checksum column (13,588) and the input sums (6,370). `make synth` prints the breakdown.
 - The synthesis timing figure is the tool's layout estimate. Before repair, the write-mask pins of the accumulator macros are driven by unbuffered nets of high fan-out and show up to −1.3 ns of slack in the raw path report. Place and route (`make pnr`) has not been run.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
