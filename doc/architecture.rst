@@ -92,9 +92,9 @@ Units
      - two banks of N + 1 lanes × 8N words, read-modify-write, syndromes in two copies, verdict, correction in place
    * - Output stage
      - ``mnt_out``
-     - parameter load, requantization or raw INT32, output addressing and write bursts
+     - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit sums, both filter builders and the read-time row check, and both syndrome copies with the verdict compare.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit sums, both filter builders and the read-time row check, both syndrome copies with the verdict compare, and the output stage's re-check of every drained pixel.
 
 Naming
 ------
@@ -196,7 +196,7 @@ The command processor treats a drain fault like a failing verdict of that tile. 
 Bank ownership
 ~~~~~~~~~~~~~~
 
-A bank belongs to exactly one owner at a time: the feeder's tile from its first pass to its verdict, then the accumulator for correction, then the output stage for the drain. The accumulator writes array values only into the bank that the array's record names for the pass, so no sideband upset can change a bank that the output stage owns. A bank whose tile is retried or whose layer is aborted is freed at its verdict.
+A bank belongs to exactly one owner at a time: the feeder's tile from its first pass to its verdict, then the accumulator for correction, then the output stage for the drain. Array values reach the accumulator only with the bank that the array's record names for their pass, so a sideband upset cannot change a bank that another owner holds. A bank whose tile is retried or whose layer is aborted is freed at its verdict. A tile that fails the drain re-check is retried once its bank has been read, and several such retries can wait at once.
 
 Memories
 --------
