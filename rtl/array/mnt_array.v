@@ -29,6 +29,8 @@ module mnt_array #(
     output wire                        arr_acc_tile_last_o,
     output wire                        arr_acc_bank_o,
     output wire [     $clog2(8*N)-1:0] arr_acc_pixel_o,
+    output wire                        arr_acc_end_valid_o,
+    output wire                        arr_acc_end_bank_o,
 
     output wire       arr_acc_fault_valid_o,
     output wire       arr_acc_fault_bank_o,
@@ -241,35 +243,42 @@ module mnt_array #(
   endgenerate
 
   // outputs of the last row, sideband in lane 0 timing
+  wire head_ok;
+  wire head_take = side_valid[ARR_OUT_LAT] && head_ok;
+
   assign arr_acc_psum_o = g_row[N-1].sum_row;
   assign arr_acc_csum_o = g_row[N-1].ck_sum;
-  assign arr_acc_valid_o = side_valid[ARR_OUT_LAT];
-  assign arr_acc_pass_first_o = side_first[ARR_OUT_LAT];
+  assign arr_acc_valid_o = head_take;
+  assign arr_acc_pass_first_o = head_take && side_first[ARR_OUT_LAT];
   assign arr_acc_tile_first_o = side_tile_first[ARR_OUT_LAT];
   assign arr_acc_tile_last_o = side_tile_last[ARR_OUT_LAT];
   assign arr_acc_bank_o = side_bank[ARR_OUT_LAT];
   assign arr_acc_pixel_o = side_pixel[ARR_OUT_LAT*PIX_W+:PIX_W];
 
-  // taps behind each row's checksum cell
+  // taps behind each row's checksum cell, the exit sums take their passes from the record
+  wire [SIDE_DEPTH-1:0] exp_valid;
+  wire [SIDE_DEPTH-1:0] exp_first;
   wire [WORD_W-1:0] exit_act;
+  wire [N-1:0] exit_valid;
+  wire [N-1:0] exit_first;
+  wire [N-1:0] exit_next_valid;
+  wire [N-1:0] exit_next_first;
   wire [N-1:0] tap_valid;
-  wire [N-1:0] tap_first;
   wire [N-1:0] tap_bank;
   wire [2*N-1:0] tap_tag;
-  wire [N-1:0] tap_next_valid;
-  wire [N-1:0] tap_next_first;
   wire [2*N-1:0] cell_tag;
 
   generate
     for (r = 0; r < N; r = r + 1) begin : g_tap
       assign exit_act[8*r+:8] = g_row[r].ck_act;
+      assign exit_valid[r] = exp_valid[r+CK_STAGE-1];
+      assign exit_first[r] = exp_first[r+CK_STAGE-1];
+      assign exit_next_valid[r] = exp_valid[r+CK_STAGE-2];
+      assign exit_next_first[r] = exp_first[r+CK_STAGE-2];
       assign cell_tag[2*r+:2] = g_row[r].ck_tag;
       assign tap_valid[r] = side_valid[r+CK_STAGE];
-      assign tap_first[r] = side_first[r+CK_STAGE];
       assign tap_bank[r] = side_bank[r+CK_STAGE];
       assign tap_tag[2*r+:2] = side_tag[(r+CK_STAGE)*2+:2];
-      assign tap_next_valid[r] = side_valid[r+CK_STAGE-1];
-      assign tap_next_first[r] = side_first[r+CK_STAGE-1];
     end
   endgenerate
 
@@ -287,11 +296,11 @@ module mnt_array #(
       .in_first_i  (act_arr_pass_first_i),
       .in_bank_i   (act_arr_bank_i),
       .act_i       (exit_act),
-      .valid_i     (tap_valid),
-      .first_i     (tap_first),
+      .valid_i     (exit_valid),
+      .first_i     (exit_first),
       .bank_i      (tap_bank),
-      .next_valid_i(tap_next_valid),
-      .next_first_i(tap_next_first),
+      .next_valid_i(exit_next_valid),
+      .next_first_i(exit_next_first),
       .isum_valid_i(act_arr_isum_valid_i),
       .isum_i      (act_arr_isum_i),
       .err_o       (exit_err)
@@ -308,6 +317,10 @@ module mnt_array #(
       .in_tile_last_i  (act_arr_tile_last_i),
       .in_bank_i       (act_arr_bank_i),
       .in_tag_i        (act_arr_tag_i),
+      .head_valid_i    (side_valid[ARR_OUT_LAT]),
+      .head_first_i    (side_first[ARR_OUT_LAT]),
+      .head_bank_i     (side_bank[ARR_OUT_LAT]),
+      .head_ok_o       (head_ok),
       .chk_valid_i     (side_valid[SIDE_DEPTH]),
       .chk_first_i     (side_first[SIDE_DEPTH]),
       .chk_tile_first_i(side_tile_first[SIDE_DEPTH]),
@@ -315,6 +328,10 @@ module mnt_array #(
       .chk_bank_i      (side_bank[SIDE_DEPTH]),
       .chk_pixel_i     (side_pixel[SIDE_DEPTH*PIX_W+:PIX_W]),
       .chk_tag_i       (side_tag[SIDE_DEPTH*2+:2]),
+      .exp_valid_o     (exp_valid),
+      .exp_first_o     (exp_first),
+      .end_valid_o     (arr_acc_end_valid_o),
+      .end_bank_o      (arr_acc_end_bank_o),
       .err_o           (side_err)
   );
 

@@ -68,8 +68,11 @@ module mnt_array_chk #(
   logic [SIDE_DEPTH-1:0] end_bank_hist_q;
   int warm;
 
-  // assertions run from the cycle after reset, which keeps the reset an asynchronous net only
+  // assertions run from the cycle after reset. The synchronized reset can power up low without
+  // an edge, and then every flop keeps its power-up value until the first clock edge, whose
+  // sampled values only the reset level masks.
   logic live_q;
+  wire live = live_q && rst_ni;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,73 +136,73 @@ module mnt_array_chk #(
 
   // activations
   a_first_valid :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |-> act_arr_valid_i);
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_pass_first_i |-> act_arr_valid_i);
   a_first_pixel :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_pass_first_i |->
       act_arr_pixel_i == 0);
   a_pass_period :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_pass_first_i |->
       pass_age >= PASS_MIN_PERIOD);
   a_pass_contiguous :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live)
       act_arr_valid_i && !act_arr_pass_first_i |-> valid_q);
   a_pixel_step :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_valid_i && !act_arr_pass_first_i
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_valid_i && !act_arr_pass_first_i
       |-> act_arr_pixel_i == pixel_q + 1'b1);
   a_pass_fields :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_valid_i && !act_arr_pass_first_i
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_valid_i && !act_arr_pass_first_i
       |-> {act_arr_tile_first_i, act_arr_tile_last_i, act_arr_bank_i, act_arr_tag_i} ==
       {tile_first_q, tile_last_q, bank_q, tag_q});
   a_sideband_known :
-  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!live) !$isunknown(
       {act_arr_valid_i, act_arr_pass_first_i, act_arr_isum_valid_i}
   ));
   a_idle_bytes :
-  assert property (@(posedge clk_i) disable iff (!live_q) &byte_ok);
+  assert property (@(posedge clk_i) disable iff (!live) &byte_ok);
 
   // shadow rows
   a_sh_known :
-  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!live) !$isunknown(
       wgt_arr_sh_valid_i
   ) && (wgt_arr_sh_valid_i -> !$isunknown(
       {wgt_arr_sh_row_i, wgt_arr_sh_tag_i}
   )));
   a_sh_first_row :
-  assert property (@(posedge clk_i) disable iff (!live_q) wgt_arr_sh_valid_i && !sh_valid_q
+  assert property (@(posedge clk_i) disable iff (!live) wgt_arr_sh_valid_i && !sh_valid_q
       |-> wgt_arr_sh_row_i == 0);
   a_sh_row_step :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live)
       sh_valid_q && sh_row_q != LOG_N'(N - 1) && wgt_arr_sh_valid_i
       |-> wgt_arr_sh_row_i == sh_row_q + 1'b1 && wgt_arr_sh_tag_i == sh_tag_q);
   a_sh_row_last :
-  assert property (@(posedge clk_i) disable iff (!live_q) sh_valid_q && sh_row_q == LOG_N'(N - 1)
+  assert property (@(posedge clk_i) disable iff (!live) sh_valid_q && sh_row_q == LOG_N'(N - 1)
       |-> !wgt_arr_sh_valid_i);
   // a load that stops early or that no pass takes is dropped by an abort, which the array
   // cannot see
   a_sh_guard :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live)
       wgt_arr_sh_valid_i && wgt_arr_sh_row_i == 0 |-> pass_age >= ARR_SWAP_GUARD);
   a_pass_loaded :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_pass_first_i |->
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_pass_first_i |->
       loaded_q && load_age >= ARR_SH_LAT + 1 && act_arr_tag_i == load_tag_q);
 
   // input sums and queues inside the checks
   a_isum_owed :
-  assert property (@(posedge clk_i) disable iff (!live_q) act_arr_isum_valid_i |-> exit_isum_take);
+  assert property (@(posedge clk_i) disable iff (!live) act_arr_isum_valid_i |-> exit_isum_take);
   a_isum_in_time :
-  assert property (@(posedge clk_i) disable iff (!live_q) !exit_lost);
+  assert property (@(posedge clk_i) disable iff (!live) !exit_lost);
   a_isum_room :
-  assert property (@(posedge clk_i) disable iff (!live_q) exit_full |-> !act_arr_isum_valid_i);
+  assert property (@(posedge clk_i) disable iff (!live) exit_full |-> !act_arr_isum_valid_i);
   a_record_room :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live)
       act_arr_valid_i && act_arr_pass_first_i |-> !side_full);
 
   // outputs
   a_out_valid :
-  assert property (@(posedge clk_i) disable iff (!live_q) warm > ARR_OUT_LAT |->
+  assert property (@(posedge clk_i) disable iff (!live) warm > ARR_OUT_LAT |->
       arr_acc_valid_o == valid_hist_q[ARR_OUT_LAT-1]);
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_valid_o |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!live) arr_acc_valid_o |-> !$isunknown(
       {
         arr_acc_pass_first_o,
         arr_acc_tile_first_o,
@@ -210,26 +213,26 @@ module mnt_array_chk #(
       }
   ));
   a_out_first_valid :
-  assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_pass_first_o |-> arr_acc_valid_o);
+  assert property (@(posedge clk_i) disable iff (!live) arr_acc_pass_first_o |-> arr_acc_valid_o);
   a_out_end :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live)
       arr_acc_end_valid_o == end_hist_q[SIDE_DEPTH-1] &&
       (arr_acc_end_valid_o -> arr_acc_end_bank_o == end_bank_hist_q[SIDE_DEPTH-1]));
 
   // fault report
   a_fault_known :
-  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!live) !$isunknown(
       arr_acc_fault_valid_o
   ) && (arr_acc_fault_valid_o -> !$isunknown(
       {arr_acc_fault_bank_o, arr_acc_fault_src_o}
   )));
   a_fault_src :
-  assert property (@(posedge clk_i) disable iff (!live_q) arr_acc_fault_valid_o |->
+  assert property (@(posedge clk_i) disable iff (!live) arr_acc_fault_valid_o |->
       arr_acc_fault_src_o != 0 &&
       (arr_acc_fault_src_o & ~(CHK_SRC_W'(1 << CHK_SRC_EXIT) | CHK_SRC_W'(1 << CHK_SRC_SIDEBAND)))
       == 0);
   a_fault_idle :
-  assert property (@(posedge clk_i) disable iff (!live_q) !arr_acc_fault_valid_o |->
+  assert property (@(posedge clk_i) disable iff (!live) !arr_acc_fault_valid_o |->
       arr_acc_fault_src_o == 0);
 
 endmodule

@@ -11,6 +11,11 @@ module mnt_array_side #(
     input wire       in_bank_i,
     input wire [1:0] in_tag_i,
 
+    input  wire head_valid_i,
+    input  wire head_first_i,
+    input  wire head_bank_i,
+    output wire head_ok_o,
+
     input wire                   chk_valid_i,
     input wire                   chk_first_i,
     input wire                   chk_tile_first_i,
@@ -19,6 +24,11 @@ module mnt_array_side #(
     input wire [$clog2(8*N)-1:0] chk_pixel_i,
     input wire [            1:0] chk_tag_i,
 
+    output wire [2*N+1:0] exp_valid_o,
+    output wire [2*N+1:0] exp_first_o,
+
+    output wire       end_valid_o,
+    output wire       end_bank_o,
     output wire [1:0] err_o
 );
 
@@ -27,25 +37,47 @@ module mnt_array_side #(
   `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // the check sits behind the checksum cell of the last row
+  // the check sits behind the checksum cell of the last row, the head at the array output
   localparam integer DELAY = ARR_OUT_LAT + N;
+  localparam integer HEAD = ARR_OUT_LAT;
   // records live from the first pixel in to the last pixel checked
   localparam integer DEPTH = 1 << $clog2((DELAY - 1) / PASS_MIN_PERIOD + 2);
   localparam integer IDX_W = $clog2(DEPTH);
   localparam integer PTR_W = IDX_W + 1;
   localparam integer REC_W = 5;
+  localparam integer REC_BANK = 4;
+  localparam integer REC_TILE_LAST = 2;
 
   reg [DELAY-1:0] exp_valid_q;
   reg [DELAY-1:0] exp_first_q;
   reg [REC_W-1:0] rec_q[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;
+  reg [PTR_W-1:0] head_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
   reg [PIX_W-1:0] pixel_q;
+  reg end_valid_s1;
+  reg end_bank_s1;
   reg [1:0] err_s1;
 
   wire pass_start = in_valid_i && in_first_i;
   wire full = (wr_ptr_q[IDX_W] != rd_ptr_q[IDX_W]) && (wr_ptr_q[IDX_W-1:0] == rd_ptr_q[IDX_W-1:0]);
   wire present = (wr_ptr_q != rd_ptr_q);
+
+  // expected sideband at the head
+  wire head_valid = exp_valid_q[HEAD-1];
+  wire head_first = exp_first_q[HEAD-1];
+  wire head_last = head_valid && (!exp_valid_q[HEAD-2] || exp_first_q[HEAD-2]);
+  wire head_present = (wr_ptr_q != head_ptr_q);
+  wire [REC_W-1:0] head_rec = rec_q[head_ptr_q[IDX_W-1:0]];
+  wire head_empty = !(|exp_valid_q[HEAD-1:0]);
+
+  // a pixel reaches the accumulator only with the pass boundary and bank of its record
+  wire head_ok = head_valid && head_present && (head_first_i == head_first) &&
+      (head_bank_i == head_rec[REC_BANK]);
+  wire head_drop = head_valid_i && !head_ok;
+  wire head_bank = (head_valid && head_present) ? head_rec[REC_BANK] : head_bank_i;
+
+  assign head_ok_o = head_ok;
 
   // expected sideband at the check point
   wire exp_valid = exp_valid_q[DELAY-1];
@@ -53,7 +85,7 @@ module mnt_array_side #(
   wire exp_last = exp_valid && (!exp_valid_q[DELAY-2] || exp_first_q[DELAY-2]);
   wire [PIX_W-1:0] exp_pixel = exp_first ? {PIX_W{1'b0}} : pixel_q;
   wire [REC_W-1:0] rec = rec_q[rd_ptr_q[IDX_W-1:0]];
-  wire rec_bank = rec[REC_W-1];
+  wire rec_bank = rec[REC_BANK];
   wire [REC_W-1:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
 
   wire mismatch = (chk_valid_i != exp_valid) ||
@@ -78,14 +110,22 @@ module mnt_array_side #(
       exp_valid_q <= {DELAY{1'b0}};
       exp_first_q <= {DELAY{1'b0}};
       wr_ptr_q <= {PTR_W{1'b0}};
+      head_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
       pixel_q <= {PIX_W{1'b0}};
+      end_valid_s1 <= 1'b0;
+      end_bank_s1 <= 1'b0;
       err_s1 <= 2'b00;
     end else begin
       exp_valid_q <= {exp_valid_q[DELAY-2:0], in_valid_i};
       exp_first_q <= {exp_first_q[DELAY-2:0], in_valid_i && in_first_i};
       if (pass_start && !full) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (head_empty) begin
+        head_ptr_q <= wr_ptr_q;
+      end else if (head_last && head_present) begin
+        head_ptr_q <= head_ptr_q + 1'b1;
       end
       if (empty) begin
         rd_ptr_q <= wr_ptr_q;
@@ -95,11 +135,17 @@ module mnt_array_side #(
       if (exp_valid) begin
         pixel_q <= exp_pixel + 1'b1;
       end
-      err_s1[0] <= mismatch && !err_bank;
-      err_s1[1] <= mismatch && err_bank;
+      end_valid_s1 <= exp_last && present && rec[REC_TILE_LAST];
+      end_bank_s1 <= rec_bank;
+      err_s1[0] <= (mismatch && !err_bank) || (head_drop && !head_bank);
+      err_s1[1] <= (mismatch && err_bank) || (head_drop && head_bank);
     end
   end
 
+  assign exp_valid_o = exp_valid_q;
+  assign exp_first_o = exp_first_q;
+  assign end_valid_o = end_valid_s1;
+  assign end_bank_o = end_bank_s1;
   assign err_o = err_s1;
 
 endmodule
