@@ -114,7 +114,8 @@ module mnt_act_chk #(
   input logic [SP_ADDR_W-1:0] load_wr_addr;
   input logic [DIM_W-1:0] load_rows;
 
-  // out of reset, so that disable iff does not read the reset net
+  // out of reset; the reset net is also read because a flop that powers up while the reset is
+  // already low sees no edge and keeps its power-up value until the first clock
   logic live_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,28 +202,28 @@ module mnt_act_chk #(
 
   // handshakes hold until taken
   a_job_hold :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_abort_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_abort_i)
       job_held_q |-> cmd_act_job_valid_i && job_payload == job_payload_q);
 
   a_wgt_req_hold :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_abort_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_abort_i)
       wgt_req_held_q |-> act_wgt_req_valid_o && wgt_req_payload == wgt_req_payload_q);
 
   a_dma_req_hold :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_abort_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_abort_i)
       dma_req_held_q |-> act_dma_rd_valid_o && dma_req_payload == dma_req_payload_q);
 
   a_rck_hold :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_abort_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_abort_i)
       rck_held_q |-> act_rck_valid_o && rck_payload == rck_payload_q);
 
   // nothing new once an abort is seen, a pass decided just before it still reaches the array
   a_abort_quiet :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       cmd_abort_i && abort_q |-> !act_dma_rd_valid_o && !act_wgt_req_valid_o && !act_rck_valid_o);
 
   a_abort_no_start :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       aborted_age_q > 5'd5 |-> !act_wgt_pass_start_o);
 
   // pass start spacing and shadow
@@ -238,15 +239,15 @@ module mnt_act_chk #(
   end
 
   a_start_period :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       act_wgt_pass_start_o |-> since_start >= PASS_MIN_PERIOD);
 
   a_start_shadow :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_abort_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_abort_i)
       act_wgt_pass_start_o |-> wgt_act_shadow_ready_i);
 
   a_start_first :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       act_wgt_pass_start_o == (act_arr_valid_o && act_arr_pass_first_o));
 
   // passes of a tile in order, requests with consecutive slots, a request carries the tag of
@@ -295,38 +296,38 @@ module mnt_act_chk #(
   end
 
   a_tile_first :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_layer_start_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_layer_start_i)
       act_wgt_pass_start_o |-> act_arr_tile_first_o == !tile_open_q);
 
   a_tile_last :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_layer_start_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_layer_start_i)
       act_wgt_pass_start_o |->
       act_arr_tile_last_o == (tile_pass_q == int'(cmd_cfg_passes_i) - 1));
 
   a_tile_bank :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_layer_start_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_layer_start_i)
       act_wgt_pass_start_o && tile_open_q |-> act_arr_bank_o == tile_bank_q);
 
   a_start_tag :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_layer_start_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_layer_start_i)
       act_wgt_pass_start_o |-> act_arr_tag_o == start_tag_q);
 
   a_req_tag :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_layer_start_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_layer_start_i)
       req_hs |-> act_wgt_req_tag_o == start_tag_q);
 
   a_req_slot :
-  assert property (@(posedge clk_i) disable iff (!live_q || cmd_layer_start_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || cmd_layer_start_i)
       req_hs && req_pass_q != 0 |->
       act_wgt_req_slot_o == req_slot_q + 1'b1 && act_wgt_req_bank_o == req_bank_q);
 
   // pixels of a pass are consecutive, sideband constant within the pass
   a_pixel_zero :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       act_arr_valid_o && act_arr_pass_first_o |-> act_arr_pixel_o == '0);
 
   a_pixel_next :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       act_arr_valid_o && !act_arr_pass_first_o |->
       arr_valid_q && act_arr_pixel_o == arr_pixel_q + 1'b1 && arr_pass == arr_pass_q);
 
@@ -344,7 +345,7 @@ module mnt_act_chk #(
 
   for (genvar row = 0; row < N; row++) begin : g_row_zero
     a_row_zero :
-    assert property (@(posedge clk_i) disable iff (!live_q)
+    assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
         !row_valid[row] |-> act_arr_data_o[8*row+:8] == 8'd0);
   end
 
@@ -362,11 +363,11 @@ module mnt_act_chk #(
   end
 
   a_land_room :
-  assert property (@(posedge clk_i) disable iff (!live_q || aborted_q || cmd_abort_i)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || aborted_q || cmd_abort_i)
       land_beats <= LAND_DEPTH && land_beats >= 0);
 
   a_dma_aligned :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       act_dma_rd_valid_o |-> act_dma_rd_addr_o[LOG_N-1:0] == '0);
 
   // scratchpad reads only resident rows, reads win over writes
@@ -385,14 +386,14 @@ module mnt_act_chk #(
   end
 
   a_rd_onehot :
-  assert property (@(posedge clk_i) disable iff (!live_q) $onehot0(walk_rd_en));
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni) $onehot0(walk_rd_en));
 
   a_rd_resident :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       walk_rd_en != '0 |-> rd_row < int'(load_rows) && rd_plane < int'(cmd_cfg_cg_i));
 
   a_wr_no_clash :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       sp_wr_go |-> !walk_rd_en[load_wr_addr[2:0]]);
 
   // input sums of every pass, in order, in time
@@ -473,12 +474,12 @@ module mnt_act_chk #(
   end
 
   a_await_range :
-  assert property (@(posedge clk_i) disable iff (!live_q || aborted_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni || aborted_q)
       awaiting >= 0 && awaiting <= 2);
 
   // idle means nothing moves
   a_idle_quiet :
-  assert property (@(posedge clk_i) disable iff (!live_q)
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
       act_idle_o |-> !act_arr_valid_o && !act_wgt_req_valid_o && !act_rck_valid_o &&
       !act_dma_rd_valid_o && row_valid == '0);
 

@@ -307,7 +307,7 @@ module mnt_cmd_chk #(
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!live_q);
+  default disable iff (!live_q || !rst_ni);
 
   // apb
   a_pready_access :

@@ -89,7 +89,7 @@ module mnt_rck_chk #(
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!live_q || cmd_abort_i);
+  default disable iff (!live_q || !rst_ni || cmd_abort_i);
 
   // handshake stability
   a_sums_stable :

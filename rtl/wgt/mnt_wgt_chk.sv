@@ -161,7 +161,7 @@ module mnt_wgt_chk #(
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!live_q || cmd_abort_i);
+  default disable iff (!live_q || !rst_ni || cmd_abort_i);
 
   // handshake stability
   a_load_stable :
