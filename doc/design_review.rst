@@ -92,3 +92,18 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - The row checker accumulates the reference over the whole tile and hands it over once. Each lane captures its row sum into a snapshot at the tile's last pixel, and a tile's last pass is started only when the snapshot of the previous tile will be free in time.
      - ``fault_dr16_n8``, ``fault_dr16_n32``
+   * - DR-17
+     - The tile-last flag of the last pixel of a tile's last pass is lost in the array's sideband. The accumulator never closes the tile, so no verdict comes and the layer hangs.
+     - serious
+     - The array sends the end of every tile from its independent pass record. The accumulator closes the tile on it and flags the tile when its own end disagrees.
+     - ``fault_side_last_n8``
+   * - DR-18
+     - A pass-first or valid flag is lost once. The exit-sum check pairs the exit sums of later passes with the wrong input sums, so every later tile fails and the layer ends as uncorrectable.
+     - serious
+     - The exit sums are segmented by the pass record, not by the travelling flags.
+     - ``fault_side_first_exit_n8``, ``fault_side_valid_n8``, ``fault_side_first_n8``
+   * - DR-19
+     - The bank bit of a pixel flips in the first pass of a tile. Its values are added into the other bank, whose tile has passed its checks and is being drained, and a wrong value is written.
+     - serious
+     - A value whose bank disagrees with the pass record is not presented to the accumulator, and the record's bank is flagged.
+     - ``fault_side_bank_early_n8``, ``fault_side_bank_early_n32``

@@ -77,8 +77,8 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 
 ## Known issues
 
-- Single upsets of the sideband that travels with the data through the array are not all handled: a lost tile-last flag on the last pixel of a tile, or a lost pass-first flag in the short last tile of a k-group, hangs the layer (tests `fault_side_last_n8`, `fault_side_first_n8`); a lost pass-first or valid flag leaves the exit-sum check out of step, so later fault-free tiles fail and the layer ends as uncorrectable (`fault_side_first_exit_n8`, `fault_side_valid_n8`); and a flipped bank bit lets the accumulator write into a bank that the output stage is draining, so a tile that passed its checks is written with a wrong value (`fault_side_bank_early_n8`, `fault_side_bank_early_n32`).
 - Check and duplicated logic take 14.3 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies (36,349 cells), the row checker (22,481), the exit-sum check with its input-sum queue (19,873), the checksum column (13,588) and the input sums (6,370). `make synth` prints the breakdown.
 - The synthesis timing figure is the tool's layout estimate. Before repair, the write-mask pins of the accumulator macros are driven by unbuffered nets of high fan-out and show up to −1.3 ns of slack in the raw path report. Place and route (`make pnr`) has not been run.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
+- Upsets of the array's own per-pass record, which the sideband checks trust, are not injected or handled; a lost record end would hang the layer.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
