@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again.
 
 .. list-table::
    :header-rows: 1
