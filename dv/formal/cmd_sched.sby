@@ -1,7 +1,7 @@
 [options]
-mode bmc
-depth 24
-timeout 900
+mode prove
+depth 4
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 24
-timeout 900
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -353,6 +353,7 @@ module fv_acc_vrd #(
     end
   end
 
+`ifndef NO_HELPERS
   // induction helpers relating the reference state to the unit's own
   always_comb begin
     if (!init_q) begin
@@ -384,5 +385,6 @@ module fv_acc_vrd #(
       end
     end
   end
+`endif
 
 endmodule

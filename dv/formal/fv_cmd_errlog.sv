@@ -106,6 +106,7 @@ module fv_cmd_errlog (
     end
   end
 
+`ifndef NO_HELPERS
   // induction helpers on the pointers, the stored entry and the head copy
   wire [3:0] track_slot = 4'(dut.rd_ptr_q + track_ahead_q[3:0]);
   always_comb begin
@@ -118,5 +119,6 @@ module fv_cmd_errlog (
                          dut.head_q == dut.u_ram.mem[dut.rd_ptr_q]);
     end
   end
+`endif
 
 endmodule

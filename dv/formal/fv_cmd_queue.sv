@@ -84,6 +84,7 @@ module fv_cmd_queue (
     end
   end
 
+`ifndef NO_HELPERS
   // induction helpers on the pointers and the stored word
   always_comb begin
     if (!init_q) begin
@@ -91,5 +92,6 @@ module fv_cmd_queue (
       stored: assert (!track_q || dut.u_ram.mem[4'(dut.rd_ptr_q + track_ahead_q[3:0])] == track_addr_q);
     end
   end
+`endif
 
 endmodule

@@ -31,6 +31,7 @@ module fv_cmd_sched (
   localparam int RETRY_WAIT_MAX = 2;
   localparam int RETRY_DEPTH = 8;
   localparam int OUT_DEPTH = 4;
+  localparam int OUT_SLOTS = 8;
 
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] FEED = 2'd1;
@@ -262,17 +263,17 @@ module fv_cmd_sched (
   end
 
   // output stage: drains free their banks, then are written or fail the re-check, in order
-  logic out_bank_q[OUT_DEPTH];
-  logic [8:0] out_group_q[OUT_DEPTH];
-  logic [9:0] out_oy_q[OUT_DEPTH];
-  logic [9:0] out_ox_q[OUT_DEPTH];
-  logic [6:0] out_pixels_q[OUT_DEPTH];
-  logic out_retry_q[OUT_DEPTH];
+  logic out_bank_q[OUT_SLOTS];
+  logic [8:0] out_group_q[OUT_SLOTS];
+  logic [9:0] out_oy_q[OUT_SLOTS];
+  logic [9:0] out_ox_q[OUT_SLOTS];
+  logic [6:0] out_pixels_q[OUT_SLOTS];
+  logic out_retry_q[OUT_SLOTS];
   logic [2:0] out_wr_q;
   logic [2:0] out_free_q;
   logic [2:0] out_done_q;
-  wire [1:0] out_head = out_done_q[1:0];
-  assign bank_free_bank = out_bank_q[out_free_q[1:0]];
+  wire [2:0] out_head = out_done_q;
+  assign bank_free_bank = out_bank_q[out_free_q];
   assign written_kgroup = out_group_q[out_head];
   assign written = complete_i && !complete_fault_i;
   assign drain_fault = complete_i && complete_fault_i;
@@ -310,9 +311,10 @@ module fv_cmd_sched (
   wire seen_retry = seen_q && !abort_i && seen_fail && !tile_retry_q[seen_bank_q];
   wire seen_uncorr = seen_q && !abort_i && seen_fail && tile_retry_q[seen_bank_q];
   logic [1:0] fault_q;
-  logic [1:0] fault_slot_q[2];
+  logic [1:0] done_stage_q;
+  logic [2:0] fault_slot_q[2];
   wire fault_act = fault_q[1] && !abort_i;
-  wire [1:0] fault_slot = fault_slot_q[1];
+  wire [2:0] fault_slot = fault_slot_q[1];
   wire fault_retry = fault_act && !out_retry_q[fault_slot];
   wire fault_uncorr = fault_act && out_retry_q[fault_slot];
 
@@ -346,6 +348,9 @@ module fv_cmd_sched (
       seen_bank_q <= 1'b0;
       seen_kind_q <= '0;
       fault_q <= '0;
+      done_stage_q <= '0;
+      fault_slot_q[0] <= '0;
+      fault_slot_q[1] <= '0;
       out_wr_q <= '0;
       out_free_q <= '0;
       out_done_q <= '0;
@@ -356,6 +361,7 @@ module fv_cmd_sched (
         seen_kind_q <= vrd_kind_i;
       end
       fault_q <= {fault_q[0], drain_fault};
+      done_stage_q <= {done_stage_q[0], complete_i};
       fault_slot_q[0] <= out_head;
       fault_slot_q[1] <= fault_slot_q[0];
 
@@ -375,12 +381,12 @@ module fv_cmd_sched (
 
       // drained tiles keep their record until they complete
       if (drain_take) begin
-        out_bank_q[out_wr_q[1:0]] <= drain_bank;
-        out_group_q[out_wr_q[1:0]] <= tile_group_q[drain_bank];
-        out_oy_q[out_wr_q[1:0]] <= tile_oy_q[drain_bank];
-        out_ox_q[out_wr_q[1:0]] <= tile_ox_q[drain_bank];
-        out_pixels_q[out_wr_q[1:0]] <= tile_pixels_q[drain_bank];
-        out_retry_q[out_wr_q[1:0]] <= tile_retry_q[drain_bank];
+        out_bank_q[out_wr_q] <= drain_bank;
+        out_group_q[out_wr_q] <= tile_group_q[drain_bank];
+        out_oy_q[out_wr_q] <= tile_oy_q[drain_bank];
+        out_ox_q[out_wr_q] <= tile_ox_q[drain_bank];
+        out_pixels_q[out_wr_q] <= tile_pixels_q[drain_bank];
+        out_retry_q[out_wr_q] <= tile_retry_q[drain_bank];
         out_wr_q <= out_wr_q + 1'b1;
       end
       if (bank_free_i) out_free_q <= out_free_q + 1'b1;
@@ -428,6 +434,125 @@ module fv_cmd_sched (
       retry_progress: assert (retry_wait_q <= RETRY_WAIT_MAX);
     end
   end
+
+`ifndef NO_HELPERS
+  // induction helpers relating the reference owners to the unit's bank table
+  wire [2:0] feed_live = 3'(feed_cnt_q);
+  wire [2:0] out_live = out_wr_q - out_free_q;
+  for (genvar b = 0; b < 2; b++) begin : g_helper
+    wire job_lag = job_new && job_bank == b;
+    wire job_held_bank = job_valid && !job_new && job_bank == b;
+    wire fed = (feed_cnt_q >= 1 && feed_bank_q[0] == b) || (feed_cnt_q == 2 && feed_bank_q[1] == b);
+    wire freeing = (out_free_q != out_wr_q && out_bank_q[out_free_q] == b) ||
+        (out_live >= 3'd2 && out_bank_q[3'(out_free_q + 3'd1)] == b);
+    always_comb begin
+      if (!init_q) begin
+        helper_owner: assert (job_lag ? (owner_q[b] == FREE && dut.bank_state_q[b] == FEED) :
+                              owner_q[b] == dut.bank_state_q[b]);
+        helper_fed: assert (!fed || owner_q[b] == FEED || (seen_q && seen_bank_q == b));
+        helper_freeing: assert (!freeing || owner_q[b] == OUT);
+        helper_out_place: assert (owner_q[b] != OUT || freeing);
+        helper_one_place: assert (!(fed && job_held_bank) && !(fed && seen_q && seen_bank_q == b) &&
+                                  !(seen_q && seen_bank_q == b && job_held_bank));
+        helper_feed_place: assert (owner_q[b] != FEED || fed || (job_valid && job_bank == b) ||
+                                   (seen_q && seen_bank_q == b));
+      end
+    end
+  end
+  always_comb begin
+    if (!init_q) begin
+      helper_seen: assert (seen_q == dut.vrd_valid_s1 && (!seen_q || (seen_bank_q == dut.vrd_bank_s1 &&
+                           seen_kind_q == dut.vrd_kind_s1)));
+      helper_feed_distinct: assert (feed_cnt_q != 2 || feed_bank_q[0] != feed_bank_q[1]);
+      helper_out_distinct: assert (out_live != 3'd2 || out_bank_q[out_free_q] != out_bank_q[3'(out_free_q + 3'd1)]);
+      helper_seen_fed: assert (!seen_q || owner_q[seen_bank_q] == FEED);
+      helper_wait: assert (!dut.drain_wait_q || owner_q[dut.drain_wait_bank_q] == KEPT);
+      helper_drain: assert (!drain_valid || owner_q[drain_bank] == KEPT);
+      helper_drain_other: assert (!(dut.drain_wait_q && drain_valid) || dut.drain_wait_bank_q != drain_bank);
+      helper_job: assert (!job_valid || job_new || owner_q[job_bank] == FEED);
+      helper_counts: assert (feed_cnt_q <= 2 && out_live <= 3'd2 && 3'(out_wr_q - out_done_q) <= 3'd4 &&
+                             4'(3'(out_free_q - out_done_q)) + 4'(out_live) == 4'(3'(out_wr_q - out_done_q)));
+      helper_run: assert (dut.run_q == started_q && (!abort_q || abort_i));
+    end
+  end
+
+  // records of tiles in the banks, the drained tiles and the retries
+  wire [2:0] retry_dut_wr = dut.u_retry.retry_wr_q;
+  wire [2:0] retry_dut_rd = dut.u_retry.retry_rd_q;
+  wire retry_dut_head = dut.u_retry.retry_head_q;
+  wire [4:0] retry_dut_cnt = 5'(dut.u_retry.retry_stored_q) + 5'(retry_dut_head);
+  wire [67:0] retry_head_entry = dut.u_retry.u_retry_ram.rdata_q;
+  wire [69:0] done_entry = dut.u_retry.u_drain_ram.rdata_q;
+  wire [2:0] out_used = out_wr_q - out_done_q;
+
+  function automatic logic same_tile(input logic [67:0] entry, input logic [8:0] group, input logic [9:0] oy,
+                                     input logic [9:0] ox, input logic [6:0] pixels);
+    return entry[67:59] == group && entry[26:17] == oy && entry[16:7] == ox && entry[6:0] == pixels;
+  endfunction
+
+  for (genvar b = 0; b < 2; b++) begin : g_record
+    always_comb begin
+      if (!init_q && owner_q[b] != FREE) begin
+        helper_record: assert (tile_group_q[b] == dut.bank_group_q[b] && tile_oy_q[b] == dut.bank_oy_q[b] &&
+                               tile_ox_q[b] == dut.bank_ox_q[b] && tile_pixels_q[b] == dut.bank_pixels_q[b] &&
+                               tile_retry_q[b] == dut.bank_retry_q[b]);
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < 8; slot++) begin : g_slot
+    wire retry_live = 3'(slot - retry_rd_q) < 3'(retry_cnt_q) || retry_cnt_q >= 4'd8;
+    wire out_live_slot = 3'(slot - out_done_q) < out_used;
+    wire [69:0] drain_word = dut.u_retry.u_drain_ram.mem[slot];
+    always_comb begin
+      if (!init_q && retry_live) begin
+        helper_retry_entry: assert (same_tile(dut.u_retry.u_retry_ram.mem[slot], retry_group_q[slot],
+                                              retry_oy_q[slot], retry_ox_q[slot], retry_pixels_q[slot]));
+      end
+      if (!init_q && out_live_slot) begin
+        helper_drain_entry: assert (same_tile(drain_word[67:0], out_group_q[slot], out_oy_q[slot], out_ox_q[slot],
+                                              out_pixels_q[slot]) && drain_word[69] == out_retry_q[slot]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      helper_job_record: assert (!job_valid || (job_kgroup == dut.bank_group_q[job_bank] &&
+                                 job_oy == dut.bank_oy_q[job_bank] && job_ox == dut.bank_ox_q[job_bank] &&
+                                 job_pixels == dut.bank_pixels_q[job_bank] &&
+                                 job_retry == dut.bank_retry_q[job_bank]));
+      helper_drain_ptrs: assert (dut.u_retry.drain_wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
+                                 dut.u_retry.drain_rd_q == 3'(out_done_q - 3'(dut.complete_s1)) &&
+                                 5'(dut.u_retry.drain_level_q) == 5'(out_used) + 5'(drain_valid) +
+                                 5'(dut.complete_s1));
+      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_retry.u_drain_ram.mem[out_wr_q][67:0],
+                                 tile_group_q[drain_bank], tile_oy_q[drain_bank], tile_ox_q[drain_bank],
+                                 tile_pixels_q[drain_bank]) &&
+                                 dut.u_retry.u_drain_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
+      helper_complete: assert (dut.complete_s1 == done_stage_q[0] && dut.complete_s2 == done_stage_q[1] &&
+                               dut.complete_fault_s1 == (fault_q[0] && !abort_q) &&
+                               dut.complete_fault_s2 == (fault_q[1] && !abort_q) &&
+                               (!fault_q[0] || done_stage_q[0]) && (!fault_q[1] || done_stage_q[1]));
+      helper_done_entry: assert (!done_stage_q[1] || (same_tile(done_entry[67:0], out_group_q[fault_slot],
+                                 out_oy_q[fault_slot], out_ox_q[fault_slot], out_pixels_q[fault_slot]) &&
+                                 done_entry[69] == out_retry_q[fault_slot]));
+      helper_done_slots: assert (fault_slot_q[0] == 3'(out_done_q - 3'(done_stage_q[0])) &&
+                                 fault_slot_q[1] == 3'(fault_slot_q[0] - 3'(done_stage_q[1])));
+      helper_alive: assert (5'(retry_cnt_q) + 5'(owner_q[0] == FEED || owner_q[0] == KEPT) +
+                            5'(owner_q[1] == FEED || owner_q[1] == KEPT) + 5'(out_used) + 5'(fault_q[0]) +
+                            5'(fault_q[1]) <= 5'd7);
+      helper_retry_ptrs: assert (retry_dut_wr == retry_wr_q &&
+                                 3'(retry_wr_q - retry_rd_q) == retry_cnt_q[2:0] &&
+                                 5'(retry_cnt_q) == retry_dut_cnt + 5'(retry_issue) &&
+                                 3'(retry_rd_q + 3'(retry_issue)) == 3'(retry_dut_rd - 3'(retry_dut_head)));
+      helper_retry_head: assert (!retry_dut_head || retry_head_entry ==
+                                 dut.u_retry.u_retry_ram.mem[3'(retry_dut_rd - 3'd1)]);
+      helper_retry_wait: assert (retry_wait_q == 0 || retry_dut_head || retry_issue);
+      helper_retry_due: assert (retry_wait_q < 2 || retry_issue);
+    end
+  end
+`endif
 
   // reachability of the checked events
   always_comb begin

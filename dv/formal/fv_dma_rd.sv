@@ -201,7 +201,7 @@ module fv_dma_rd (
   logic [3:0] bursts_owed_q[4];
   logic [3:0] reqs_owed_q[4];
   logic [4:0] wait_q[4];
-  wire eligible = axi_arready_i && !abort_i && bus_out_q <= 5'd6;
+  wire eligible = axi_arready_i && !abort_i && bus_out_q <= 5'd5;
 
   function automatic logic crosses(input logic [31:0] addr, input logic [3:0] len);
     logic [9:0] last_beat;
@@ -340,6 +340,7 @@ module fv_dma_rd (
     end
   end
 
+`ifndef NO_HELPERS
   // induction helpers relating the bus counts to the unit's own
   always_comb begin
     if (!init_q) begin
@@ -364,6 +365,7 @@ module fv_dma_rd (
       if (!init_q) helper_owed: assert (bursts_owed_q[c] == (abort_q ? 4'd0 : held + staged));
     end
   end
+`endif
 
 `ifdef BOUNDED
   // progress: a taken request reaches the address channel within WAIT_MAX usable cycles

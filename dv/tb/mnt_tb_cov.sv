@@ -141,6 +141,8 @@ module mnt_tb_cov #(
   cg_split split_cov = new;
 
   bit in_reset;
+  bit reset_pending;
+  bit reset_busy;
   bit reset_seen;
   int since_release;
   bit bank_second[2];
@@ -168,7 +170,10 @@ module mnt_tb_cov #(
 
   always @(posedge clk or negedge sys.rst_n) begin
     if (!sys.rst_n) begin
-      if (!in_reset) reset_cov.sample(reads_open + writes_open != 0);
+      // sampled at the clock edge after the fall, once the counters have been cleared
+      if (!in_reset) reset_busy = reads_open + writes_open != 0;
+      else if (reset_pending) reset_cov.sample(reset_busy);
+      reset_pending = !in_reset;
       in_reset = 1;
       reset_seen = 1;
       since_release = 0;
@@ -182,6 +187,8 @@ module mnt_tb_cov #(
       page_beats = '{default: '{default: 0}};
     end else if (!reset_seen || since_release < 2) begin
       // before the first reset and until the block leaves reset two edges after the release
+      if (reset_pending) reset_cov.sample(reset_busy);
+      reset_pending = 0;
       if (reset_seen) since_release++;
       in_reset = 0;
     end else begin

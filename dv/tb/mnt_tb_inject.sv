@@ -157,6 +157,9 @@ module mnt_tb_inject #(
       SITE_SYN_COL_SYN:
       if (row == 0) `MNT_TOUCH(tb.dut.u_acc.u_syn_a.col_syn_q)
       else `MNT_TOUCH(tb.dut.u_acc.u_syn_b.col_syn_q)
+      SITE_SYN_COL_PIX:
+      if (row == 0) `MNT_TOUCH(tb.dut.u_acc.u_syn_a.col_pixel_q)
+      else `MNT_TOUCH(tb.dut.u_acc.u_syn_b.col_pixel_q)
       SITE_FILT_TREE: `MNT_TOUCH(tb.dut.u_wgt.u_filt_tree.sum_q)
       SITE_FILT_CHAIN: `MNT_TOUCH(tb.dut.u_wgt.u_filt_chain.sum_q)
       SITE_WGT_STORE:

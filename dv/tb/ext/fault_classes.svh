@@ -31,7 +31,8 @@
   localparam int SITE_FILT_STORE = 29;
   localparam int SITE_FILT_TREE = 30;
   localparam int SITE_FILT_CHAIN = 31;
-  localparam int SITES = 32;
+  localparam int SITE_SYN_COL_PIX = 32;
+  localparam int SITES = 33;
 
   // corruption kinds
   localparam int FK_FLIP = 0;
@@ -73,6 +74,7 @@
       SITE_ACC_SUM: return "acc lane sum_s2";
       SITE_SYN_COL_SUM: return "syn col_sum_q";
       SITE_SYN_COL_SYN: return "syn col_syn_q";
+      SITE_SYN_COL_PIX: return "syn col_pixel_q";
       SITE_SYN_ROW_SUM: return "syn row_sum_q";
       SITE_SYN_ROW_SNAP: return "syn row_snap_q";
       SITE_SYN_ROW_SYN: return "syn row_syn_q";
@@ -733,7 +735,7 @@
         end
         SITE_ACC_SUM, SITE_SYN_COL_SUM, SITE_SYN_ROW_SUM: f.nominal = t0 + p + out + k;
         SITE_SYN_ROW_SNAP: f.nominal = t0 + pixels - 1 + out + k;
-        SITE_SYN_COL_SYN: begin
+        SITE_SYN_COL_SYN, SITE_SYN_COL_PIX: begin
           f.nominal = t0 + 2 * n + 14;
           f.has_expect = 0;
           f.hold = 1;
@@ -756,7 +758,7 @@
           f.lo = f.nominal;
           f.hi = f.nominal + prm::ACC_RMW_MAX + 40;
         end
-        SITE_SYN_COL_SYN: begin
+        SITE_SYN_COL_SYN, SITE_SYN_COL_PIX: begin
           f.lo = f.nominal;
           f.hi = f.nominal + f.pixels / 2;
         end
@@ -804,7 +806,8 @@
         SITE_SIDE_VALID, SITE_SIDE_FIRST, SITE_SIDE_TILE_FIRST, SITE_SIDE_TILE_LAST,
             SITE_SIDE_BANK, SITE_SIDE_PIXEL, SITE_SIDE_TAG:
         return f.row;
-        SITE_SYN_COL_SUM, SITE_SYN_COL_SYN, SITE_SYN_ROW_SUM, SITE_SYN_ROW_SNAP, SITE_SYN_ROW_SYN:
+        SITE_SYN_COL_SUM, SITE_SYN_COL_SYN, SITE_SYN_COL_PIX, SITE_SYN_ROW_SUM, SITE_SYN_ROW_SNAP,
+            SITE_SYN_ROW_SYN:
         return f.copy;
         SITE_WGT_STORE: return f.row % 2;
         SITE_RCK_LANE, SITE_RCK_REF, SITE_ACC_SUM: return 0;
@@ -965,7 +968,7 @@
           if (f.lane < n) e.data(f.lane, f.pixel, d);
           else e.checksum(f.pixel, d);
         end
-        SITE_SYN_COL_SUM, SITE_SYN_COL_SYN, SITE_SYN_ROW_SUM, SITE_SYN_ROW_SNAP,
+        SITE_SYN_COL_SUM, SITE_SYN_COL_SYN, SITE_SYN_COL_PIX, SITE_SYN_ROW_SUM, SITE_SYN_ROW_SNAP,
             SITE_SYN_ROW_SYN: begin
           e = m.effect(f.tile(), f.attempt);
           e.bits |= CHK_COPIES;
@@ -1075,7 +1078,7 @@
       trigger = f.pass;
       if (f.site == SITE_CELL_WSH && f.kind == FK_DROP) trigger = f.pass - 1;
       return f.layer == l && f.tile() == tile && f.attempt == attempt && trigger == pass &&
-          f.site < SITE_WGT_STORE;
+          (f.site < SITE_WGT_STORE || f.site == SITE_SYN_COL_PIX);
     endfunction
 
     task sample_pass();

@@ -626,7 +626,7 @@
           end
           SITE_SYN_COL_SUM, SITE_SYN_ROW_SNAP, SITE_SYN_ROW_SYN, SITE_RCK_REF:
           f.pass = m.passes - 1;
-          SITE_SYN_COL_SYN: begin
+          SITE_SYN_COL_SYN, SITE_SYN_COL_PIX: begin
             if (pixels < 40) continue;
             f.pass = m.passes - 1;
           end
@@ -1006,6 +1006,24 @@
       end_checks();
     endtask
 
+    // the pixel index that one syndrome copy carries with its column syndrome
+    task test_fault_copy_pixel();
+      mnt_layer l;
+      mnt_fault f;
+      bit [3:0] code;
+      fault_start();
+      set_irq_enable(4'hf);
+      l = fault_make(n + 2, n + 3, 3, 1, 1, 9, 9);
+      f = fault_random(l, 0, 0, 0, SITE_SYN_COL_PIX);
+      f.kind = FK_FLIP;
+      f.bit_index = 0;
+      fault_add(f);
+      fault_run(l, code);
+      fault_done(f);
+      fault_expect(l, 0, '{VRD_CHECKER, VRD_CLEAN}, "pixel index of one syndrome copy");
+      end_checks();
+    endtask
+
     // the last tile of the layer is retried
     task test_fault_retry_last();
       mnt_layer l;
@@ -1341,6 +1359,7 @@
         "fault_dr4": test_fault_dr4();
         "fault_dr5": test_fault_dr5();
         "fault_colcheck": test_fault_colcheck();
+        "fault_copy_pixel": test_fault_copy_pixel();
         "fault_retry_last": test_fault_retry_last();
         "fault_back_to_back": test_fault_back_to_back();
         "fault_writes_outstanding": test_fault_writes_outstanding();

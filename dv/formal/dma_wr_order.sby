@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 10
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D BOUNDED --top fv_dma_wr mnt_ram_1r1w.v mnt_dma_wr.v fv_dma_wr.sv
+prep -top fv_dma_wr
+
+[files]
+rtl/include/mnt_params.vh
+rtl/common/mnt_ram_1r1w.v
+rtl/dma/mnt_dma_wr.v
+dv/formal/fv_dma_wr.sv

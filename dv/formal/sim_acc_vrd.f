@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/acc/mnt_acc_vrd.v
+dv/formal/sim_acc_vrd.sv

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/dma/mnt_dma_rd.v
+dv/formal/sim_dma_rd.sv

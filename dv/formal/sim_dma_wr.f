@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/common/mnt_ram_1r1w.v
+rtl/dma/mnt_dma_wr.v
+dv/formal/sim_dma_wr.sv
