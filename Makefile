@@ -12,7 +12,7 @@ export MNT_SIM_RANDOM := $(call SIM_RANDOM_STATE,SEED)
 
 .PHONY: ci lint lint-verilator lint-slang test elab mutants synth cases clean
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -53,6 +53,9 @@ synth:
 cases:
 	python3 -m venv $(BUILD)/cases/venv && $(BUILD)/cases/venv/bin/pip install -q numpy onnx onnxruntime
 	$(BUILD)/cases/venv/bin/python dv/tests/gen_cases.py --out dv/tests/cases
+
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

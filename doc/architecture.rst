@@ -221,3 +221,46 @@ Every memory sits behind ``mnt_ram_sp`` (single port) or ``mnt_ram_1r1w`` (one r
    * - Accumulator
      - 2 banks × 33 lanes × 256 × 32 bits
      - fakeregfile_128x64
+
+Measured results
+----------------
+
+The figures below were measured on the RTL as it stands by the make target named with each. Utilization uses the testbench memory with a fixed latency of 100 cycles for read data and write responses and no backpressure, at N = 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Target
+     - Measured by
+   * - MAC utilization, 3×3 stride 1, C = K = 64, 56×56
+     - 97.4 %
+     - ≥ 90 %
+     - ``make test`` (``top_util_3x3s1_n32``)
+   * - MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56
+     - 85.3 %
+     - ≥ 80 %
+     - ``make test`` (``top_util_3x3s2_n32``)
+   * - MAC utilization, 1×1, C = K = 256, 28×28
+     - 86.1 %
+     - ≥ 80 %
+     - ``make test`` (``top_util_1x1_n32``)
+   * - worst verdict latency after a tile's last accumulation
+     - 16 cycles
+     - ≤ 48
+     - ``make test``, every top-level test
+   * - synthesized cells, N = 32 and N = 8
+     - 704,243 and 277,116
+     - 
+     - ``make synth``
+   * - timing at 2.5 ns, slow corner, N = 32
+     - met by 67 ps by the synthesis layout estimate
+     - met
+     - ``make synth``
+   * - check and duplicated logic, N = 32
+     - 15.8 % of cells
+     - ≤ 8 %
+     - ``make synth``, missed
+
+Place and route has not been run, so the timing figure is the synthesis estimate before repair.

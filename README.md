@@ -48,15 +48,18 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 
 ## Build and test
 
-The checks run with `make ci`, which is what `.ci/run` calls:
+The checks run with `make ci` (lint, test, elab, coverage, formal and mutants), which is what `.ci/run` calls:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, design and bound checkers |
 | `make test` | unit and top-level tests of `dv/tests/regress.list` in the simulator, at N = 8 and N = 32, one in Verilator |
 | `make elab` | the synthesis tool's elaboration check on both builds: no latch, loop, undriven or multiply driven net |
+| `make coverage` | the top-level and unit tests in Verilator with line and branch coverage of the RTL and the test plan's cover points, against 90 % |
+| `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler and the verdict logic, and the same properties as SVA in the simulator |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL, against the test that must catch it |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
+| `make cases` | regenerates the independent reference layers of `dv/tests/cases` with NumPy and onnxruntime in a virtual environment |
 
 Results are written under `build/`.
 
@@ -69,15 +72,17 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.4 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
-| Worst verdict latency after a tile's last accumulation | 11 cycles | ≤ 48 | `test` (every top-level test) |
-| Synthesized cells, N = 32 | 743,780 | | `synth` |
-| Synthesized cells, N = 8 | 283,317 | | `synth` |
-| Timing at 2.5 ns, slow corner, N = 32 | met by 54 ps by the synthesis layout estimate | met | `synth` |
-| Check and duplicated logic, N = 32 | 14.3 % of cells | ≤ 8 % | `synth`, missed |
+| Worst verdict latency after a tile's last accumulation | 16 cycles | ≤ 48 | `test` (every top-level test) |
+| Synthesized cells, N = 32 | 704,243 | | `synth` |
+| Synthesized cells, N = 8 | 277,116 | | `synth` |
+| Timing at 2.5 ns, slow corner, N = 32 | met by 67 ps by the synthesis layout estimate | met | `synth` |
+| Check and duplicated logic, N = 32 | 15.8 % of cells | ≤ 8 % | `synth`, missed |
+| RTL line and branch coverage, N = 8 | 100 % of lines and branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
+| Planted faults | 28 of 30 caught, 2 waived as equivalent | all caught or proved | `mutants` |
 
 ## Known issues
 
-- Check and duplicated logic take 14.3 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies (36,349 cells), the row checker (22,481), the exit-sum check with its input-sum queue (19,873), the checksum column (13,588) and the input sums (6,370). `make synth` prints the breakdown.
+- Check and duplicated logic take 15.8 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies, the row checker, the exit-sum check with its input-sum queue, the checksum column, the input sums and the drain re-check; `make synth` prints the breakdown by module. No mandated check was removed, and the checks have not yet been made leaner.
 - The synthesis timing figure is the tool's layout estimate. Before repair, the write-mask pins of the accumulator macros are driven by unbuffered nets of high fan-out and show up to −1.3 ns of slack in the raw path report. Place and route (`make pnr`) has not been run.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - Upsets of the array's own per-pass record, which the sideband checks trust, are not injected or handled; a lost record end would hang the layer.
