@@ -48,7 +48,7 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 
 ## Build and test
 
-The checks run with `make ci` (lint, test, elab, coverage, formal and mutants), which is what `.ci/run` calls:
+The checks run with `make ci` (lint, test, elab, coverage and mutants), which is what `.ci/run` calls. `make formal` runs separately:
 
 | Target | What it does |
 |---|---|
