@@ -10,6 +10,7 @@ import subprocess
 import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
+SIM_TIMEOUT = 600
 
 
 def read_faults(path):
@@ -17,9 +18,10 @@ def read_faults(path):
     for line in path.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        name, bench, job, depth, source, original, planted = line.split("\t")
-        faults.append(dict(name=name, bench=bench, job=job, depth=int(depth), source=source,
-                           original=original, planted=planted))
+        name, bench, job, depth, defines, source, original, planted = line.split("\t")
+        defines = "" if defines == "-" else " ".join(f"-D {define}" for define in defines.split(","))
+        faults.append(dict(name=name, bench=bench, job=job, depth=int(depth), defines=defines,
+                           source=source, original=original, planted=planted))
     return faults
 
 
@@ -37,7 +39,7 @@ def check_proof(fault, folder, copy):
     sby = re.sub(rf"^{re.escape(fault['source'])}$", str(copy), sby, flags=re.M)
     # a fault is shown by a counterexample on a named property, so the induction helpers are
     # left out and a proof runs as a bounded search here
-    sby = sby.replace("read_slang ", "read_slang -D NO_HELPERS ")
+    sby = sby.replace("read_slang ", f"read_slang -D NO_HELPERS {fault['defines']} ".replace("  ", " "))
     if fault["depth"]:
         sby = re.sub(r"^mode \w+$", "mode bmc", sby, flags=re.M)
         sby = re.sub(r"^depth \d+$", f"depth {fault['depth']}", sby, flags=re.M)
@@ -57,7 +59,14 @@ def check_sim(fault, folder, copy, sim):
     list_file = folder / "sim.f"
     list_file.write_text(listing)
     command = shlex.split(sim) + ["-f", str(list_file), "--top", f"sim_{fault['bench']}", "--seed", "1"]
-    result = subprocess.run(command, capture_output=True, text=True)
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT)
+    except subprocess.TimeoutExpired as expired:
+        result = subprocess.CompletedProcess(command, 1, expired.stdout or "", expired.stderr or "")
+        result.stdout = result.stdout if isinstance(result.stdout, str) else result.stdout.decode()
+        result.stderr = result.stderr if isinstance(result.stderr, str) else result.stderr.decode()
+        result.stdout += f"timeout after {SIM_TIMEOUT} s\n"
+
     (folder / "sim.log").write_text(result.stdout + result.stderr)
     failing = [line.split(":")[0] for line in result.stdout.splitlines() if "failures," in line]
     closing = [line for line in result.stdout.splitlines() if line.startswith("formal-sim ")]

@@ -102,7 +102,6 @@ module fv_cmd_errlog (
       drop_flag: assert (drop == (push_i && model_full));
       empty_head: assert (!model_empty || head_entry == '0);
       order: assert (!(track_q && track_ahead_q == 0) || head_entry == track_entry_q);
-      track_place: assert (!track_q || track_ahead_q < model_level_q);
     end
   end
 
@@ -111,12 +110,13 @@ module fv_cmd_errlog (
   wire [3:0] track_slot = 4'(dut.rd_ptr_q + track_ahead_q[3:0]);
   always_comb begin
     if (!init_q) begin
-      pointers: assert (4'(dut.wr_ptr_q - dut.rd_ptr_q) == model_level_q[3:0]);
-      stored: assert (!track_q || dut.u_ram.mem[track_slot] == track_entry_q);
-      head_ram: assert (!dut.head_from_ram_q || model_empty ||
-                        dut.u_ram.rdata_q == dut.u_ram.mem[dut.rd_ptr_q]);
-      head_copy: assert (dut.head_from_ram_q || model_empty ||
-                         dut.head_q == dut.u_ram.mem[dut.rd_ptr_q]);
+      helper_track: assert (!track_q || track_ahead_q < model_level_q);
+      helper_pointers: assert (4'(dut.wr_ptr_q - dut.rd_ptr_q) == model_level_q[3:0]);
+      helper_stored: assert (!track_q || dut.u_ram.mem[track_slot] == track_entry_q);
+      helper_head_ram: assert (!dut.head_from_ram_q || model_empty ||
+                               dut.u_ram.rdata_q == dut.u_ram.mem[dut.rd_ptr_q]);
+      helper_head_copy: assert (dut.head_from_ram_q || model_empty ||
+                                dut.head_q == dut.u_ram.mem[dut.rd_ptr_q]);
     end
   end
 `endif

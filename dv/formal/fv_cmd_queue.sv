@@ -80,7 +80,6 @@ module fv_cmd_queue (
       full_flag: assert (full == (level == DEPTH));
       empty_flag: assert (empty == (level == 0));
       order: assert (!check_q || head_addr == track_addr_q);
-      track_place: assert (!track_q || track_ahead_q < model_level_q);
     end
   end
 
@@ -88,8 +87,9 @@ module fv_cmd_queue (
   // induction helpers on the pointers and the stored word
   always_comb begin
     if (!init_q) begin
-      pointers: assert (4'(dut.wr_ptr_q - dut.rd_ptr_q) == model_level_q[3:0]);
-      stored: assert (!track_q || dut.u_ram.mem[4'(dut.rd_ptr_q + track_ahead_q[3:0])] == track_addr_q);
+      helper_track: assert (!track_q || track_ahead_q < model_level_q);
+      helper_pointers: assert (4'(dut.wr_ptr_q - dut.rd_ptr_q) == model_level_q[3:0]);
+      helper_stored: assert (!track_q || dut.u_ram.mem[4'(dut.rd_ptr_q + track_ahead_q[3:0])] == track_addr_q);
     end
   end
 `endif

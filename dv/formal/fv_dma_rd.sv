@@ -20,6 +20,11 @@ module fv_dma_rd (
   localparam int PAGE_BEATS = 4096 / N;
   localparam int WAIT_MAX = 9;
 
+  // bursts of the tracked request as the slave holds them
+  localparam logic [1:0] MARK_NONE = 2'd0;
+  localparam logic [1:0] MARK_FIRST = 2'd1;
+  localparam logic [1:0] MARK_FINAL = 2'd2;
+
   logic [3:0] req_ready;
   logic [3:0] arid;
   logic [31:0] araddr;
@@ -196,10 +201,9 @@ module fv_dma_rd (
   wire ar_held = !init_q && arvalid_q && !arready_q;
   wire ar_new = arvalid && !ar_held;
 
-  // bursts each client is owed on the address channel and requests not yet ended by a last beat
+  // bursts each client is owed on the address channel, and usable cycles spent waiting for them
   wire [3:0] take = req_valid_i & req_ready & {4{!abort_i}};
   logic [3:0] bursts_owed_q[4];
-  logic [3:0] reqs_owed_q[4];
   logic [4:0] wait_q[4];
   wire eligible = axi_arready_i && !abort_i && bus_out_q <= 5'd5;
 
@@ -213,7 +217,6 @@ module fv_dma_rd (
     if (!rst_ni) begin
       for (int c = 0; c < 4; c++) begin
         bursts_owed_q[c] <= '0;
-        reqs_owed_q[c] <= '0;
         wait_q[c] <= '0;
       end
     end else begin
@@ -223,8 +226,6 @@ module fv_dma_rd (
           bursts_owed_q[c] <= bursts_owed_q[c] +
               (take[c] ? 4'(1 + crosses(req_addr_i[c*32+:32], req_len_i[c*4+:4])) : 4'd0) -
               4'(ar_hs && ar_client == c);
-        if (abort_i && idle) reqs_owed_q[c] <= '0;
-        else reqs_owed_q[c] <= reqs_owed_q[c] + 4'(take[c]) - 4'(rd_valid[c] && rd_last);
         if (abort_i || (ar_hs && ar_client == c) || bursts_owed_q[c] == 0) wait_q[c] <= '0;
         else if (eligible) wait_q[c] <= wait_q[c] + 1'b1;
       end
@@ -237,9 +238,7 @@ module fv_dma_rd (
   logic [31:0] track_addr_q;
   logic [3:0] track_len_q;
   logic [3:0] track_ar_ahead_q;
-  logic [3:0] track_rd_ahead_q;
   logic [1:0] track_bursts_q;
-  logic [4:0] track_beats_q;
 
   wire [1:0] mark_client = mark_client_i;
   wire [31:0] mark_addr = req_addr_i[mark_client*32+:32];
@@ -256,7 +255,6 @@ module fv_dma_rd (
   wire track_issued = track_bursts_q == 2'(1 + track_cross);
   wire ar_track = track_q && ar_hs && ar_client == track_client_q && track_ar_ahead_q == 0 &&
       !track_issued;
-  wire rd_track = track_q && rd_valid[track_client_q] && track_rd_ahead_q == 0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,19 +263,12 @@ module fv_dma_rd (
       track_addr_q <= '0;
       track_len_q <= '0;
       track_ar_ahead_q <= '0;
-      track_rd_ahead_q <= '0;
       track_bursts_q <= '0;
-      track_beats_q <= '0;
     end else if (track_q) begin
-      if (abort_i) track_q <= 1'b0;
+      if (abort_i || track_issued) track_q <= 1'b0;
       if (ar_hs && ar_client == track_client_q) begin
         if (track_ar_ahead_q != 0) track_ar_ahead_q <= track_ar_ahead_q - 1'b1;
         else if (!track_issued) track_bursts_q <= track_bursts_q + 1'b1;
-      end
-      if (rd_valid[track_client_q]) begin
-        if (track_rd_ahead_q != 0) track_rd_ahead_q <= track_rd_ahead_q - 4'(rd_last);
-        else if (rd_last) track_q <= 1'b0;
-        else track_beats_q <= track_beats_q + 1'b1;
       end
     end else if (mark_i && take[mark_client]) begin
       track_q <= 1'b1;
@@ -285,14 +276,26 @@ module fv_dma_rd (
       track_addr_q <= {mark_addr[31:3], 3'b000};
       track_len_q <= mark_len;
       track_ar_ahead_q <= bursts_owed_q[mark_client] - 4'(ar_hs && ar_client == mark_client);
-      track_rd_ahead_q <= reqs_owed_q[mark_client] - 4'(rd_valid[mark_client] && rd_last);
       track_bursts_q <= '0;
-      track_beats_q <= '0;
+    end
+  end
+
+  logic [1:0] slave_mark_q[4][OUT_MAX];
+  always_ff @(posedge clk_i) begin
+    if (ar_hs) begin
+      slave_mark_q[ar_client][slave_wr_q[ar_client]] <= !ar_track ? MARK_NONE :
+          (track_bursts_q == 2'(track_cross)) ? MARK_FINAL : MARK_FIRST;
     end
   end
 
   logic r_hs_q;
-  always_ff @(posedge clk_i) r_hs_q <= r_hs;
+  logic [1:0] beat_mark_q;
+  logic beat_last_q;
+  always_ff @(posedge clk_i) begin
+    r_hs_q <= r_hs;
+    beat_mark_q <= r_hs ? slave_mark_q[r_client][slave_rd_q[r_client]] : MARK_NONE;
+    beat_last_q <= axi_rlast_i;
+  end
   wire [3:0] route = r_hs_q ? 4'(1) << rid_q[1:0] : 4'd0;
 
   always_comb begin
@@ -319,8 +322,8 @@ module fv_dma_rd (
       routing_data: assert (!r_hs_q || (rd_data == rdata_q && rd_err == rresp_q[1]));
       routing_error: assert (err_valid == (r_hs_q && rresp_q[1]));
 
-`ifdef BOUNDED
-      // the tracked request leaves in client order, split only at 4 KiB, last on its final beat
+`ifndef NO_TRACKING
+      // the tracked request leaves in client order, split only at 4 KiB
       if (ar_track) begin
         if (track_bursts_q == 0) begin
           track_first: assert (araddr == track_addr_q && arlen[3:0] == track_first_len);
@@ -328,8 +331,10 @@ module fv_dma_rd (
           track_second: assert (araddr == track_rest_addr && arlen[3:0] == track_rest_len);
         end
       end
-      if (rd_track) begin
-        track_last: assert (rd_last == (5'(track_len_q) == track_beats_q));
+
+      // a beat of the tracked request carries last exactly when it ends the final burst
+      if (rd_valid != 0 && beat_mark_q != MARK_NONE) begin
+        track_last: assert (rd_last == (beat_last_q && beat_mark_q == MARK_FINAL));
       end
 `endif
 
@@ -367,10 +372,94 @@ module fv_dma_rd (
   end
 `endif
 
-`ifdef BOUNDED
   // progress: a taken request reaches the address channel within WAIT_MAX usable cycles
   for (genvar c = 0; c < 4; c++) begin : g_progress
     always_comb if (!init_q) progress: assert (wait_q[c] <= WAIT_MAX);
+  end
+
+`ifndef NO_HELPERS
+  // place of the tracked request's next burst among its client's staged bursts, oldest first:
+  // address register, skid, split half, then the held request
+  wire [1:0] tc = track_client_q;
+  wire t_ar = dut.ar_valid_q && dut.ar_client_q == tc;
+  wire t_skid = dut.skid_valid_q && dut.skid_client_q == tc;
+  wire t_split = dut.split_valid_q && dut.split_client_q == tc;
+  wire t_hold = dut.hold_valid_q[tc];
+  wire [28:0] t_hold_addr = dut.hold_addr_q[tc];
+  wire [3:0] t_hold_len = dut.hold_len_q[tc];
+  wire [3:0] t_left = 4'(1 + track_cross) - 4'(track_bursts_q);
+  wire [3:0] n_ar = 4'(t_ar);
+  wire [3:0] n_skid = n_ar + 4'(t_skid);
+  wire [3:0] n_split = n_skid + 4'(t_split);
+  wire [3:0] t_at = track_ar_ahead_q;
+
+  // one staged burst of the tracked request, number part (0 first, 1 second) at place where
+  function automatic logic staged_ok(input logic [3:0] where, input logic part);
+    logic [31:0] want_addr;
+    logic [3:0] want_len;
+    logic want_final;
+    want_addr = part ? track_rest_addr : track_addr_q;
+    want_len = part ? track_rest_len : track_first_len;
+    want_final = part || !track_cross;
+    if (where < n_ar) return dut.ar_addr_q == want_addr && dut.ar_len_q == want_len && dut.ar_final_q == want_final;
+    if (where < n_skid) return dut.skid_addr_q == want_addr && dut.skid_len_q == want_len &&
+        dut.skid_final_q == want_final;
+    if (where < n_split) return part && dut.split_page_q == track_addr_q[31:12] && dut.split_len_q == track_rest_len;
+    return !part && where == n_split && t_hold && t_hold_addr == track_addr_q[31:3] && t_hold_len == track_len_q;
+  endfunction
+
+  always_comb begin
+    if (!init_q && track_q && !track_issued && !abort_q) begin
+      helper_track_count: assert (track_bursts_q <= 2'(track_cross) && t_at + t_left <= bursts_owed_q[tc] &&
+                                  track_addr_q[2:0] == 3'b000);
+      helper_track_next: assert (staged_ok(t_at, track_bursts_q[0]));
+      if (t_left == 2 && t_at < n_split) helper_track_rest: assert (staged_ok(t_at + 4'd1, 1'b1));
+    end
+  end
+
+  // the unit's burst order per client against the slave's queues
+  for (genvar id = 0; id < 4; id++) begin : g_order
+    wire pending = dut.r_done && dut.r_client == id;
+    wire [3:0] order_used = dut.order_wr_q[id] - dut.order_rd_q[id];
+    always_comb begin
+      if (!init_q) begin
+        helper_order_ptrs: assert (dut.order_wr_q[id][2:0] == slave_wr_q[id] &&
+                                   dut.order_rd_q[id][2:0] == 3'(slave_rd_q[id] - 3'(pending)) &&
+                                   order_used == slave_cnt_q[id] + 4'(pending));
+      end
+    end
+    for (genvar slot = 0; slot < OUT_MAX; slot++) begin : g_slot
+      wire live = 3'(slot - dut.order_rd_q[id][2:0]) < order_used[2:0] || order_used == 4'd8;
+      wire [3:0] entry = dut.order_q[id*OUT_MAX+slot];
+      always_comb begin
+        if (!init_q && live && slave_mark_q[id][slot] != MARK_NONE) begin
+          helper_order_final: assert (entry[3] == (slave_mark_q[id][slot] == MARK_FINAL));
+        end
+      end
+    end
+  end
+  always_comb begin
+    if (!init_q && r_hs_q) begin
+      helper_beat: assert (dut.rlast_s1 == beat_last_q && (beat_mark_q == MARK_NONE ||
+                           beat_mark_q == slave_mark_q[dut.r_client][3'(dut.order_rd_q[dut.r_client])]));
+    end
+  end
+
+  // usable cycles still needed by each client's oldest owed burst: a burst in the address
+  // register goes next, a stalled one and every push ahead of it cost one cycle each
+  for (genvar c = 0; c < 4; c++) begin : g_potential
+    wire in_ar = dut.ar_valid_q && dut.ar_client_q == c;
+    wire in_skid = dut.skid_valid_q && dut.skid_client_q == c;
+    wire in_split = dut.split_valid_q && dut.split_client_q == c;
+    wire [1:0] ahead = 2'(c) - dut.rr_q;
+    wire [4:0] potential = in_ar ? 5'd0 : in_skid ? 5'd1 :
+        in_split ? 5'd1 + 5'(dut.skid_valid_q) :
+        5'd1 + 5'(dut.skid_valid_q) + 5'(dut.split_valid_q) + 5'd2 * 5'(ahead);
+    always_comb begin
+      if (!init_q && bursts_owed_q[c] != 0 && !abort_q) begin
+        helper_potential: assert (wait_q[c] + potential <= 5'(WAIT_MAX));
+      end
+    end
   end
 `endif
 

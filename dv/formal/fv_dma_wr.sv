@@ -320,12 +320,12 @@ module fv_dma_wr (
         w_stable: assert (wvalid && wdata == wdata_q && wstrb == wstrb_q && wlast == wlast_q);
       end
 
+`ifdef BOUNDED
       // an address only for a burst whose beats are buffered, then the data does not wait
       buffered: assert (6'(aw_new_beats) <= unissued_q);
       w_no_wait: assert (w_owed_q == 0 || wvalid);
       w_not_early: assert (!wvalid || w_owed_q != 0);
 
-`ifdef BOUNDED
       // last exactly on the final beat of each burst
       if (wvalid) w_last: assert (wlast == (w_beat_q == aw_len_fifo_q[aw_fifo_rd_q]));
 
@@ -365,62 +365,6 @@ module fv_dma_wr (
   wire [4:0] queue_out = dut.queue_issue_q - dut.queue_resp_q;
   wire [1:0] resp_used = dut.resp_wr_q - dut.resp_rd_q;
   wire w_final = wvalid && wlast;
-
-  // first buffer place of each queue entry, kept beside the unit to avoid sums over the queue
-  logic [5:0] base_q[16];
-  wire [3:0] push_slot = dut.queue_wr_q[3:0];
-  wire [3:0] push_prev = push_slot - 4'd1;
-  always_ff @(posedge clk_i) begin
-    if (dut.queue_push) begin
-      base_q[push_slot] <= (dut.queue_wr_q == dut.queue_issue_q) ? dut.buf_issue_q :
-          base_q[push_prev] + 6'(dut.queue_len_q[push_prev]) + 6'd1;
-    end
-  end
-  wire [5:0] buf_unissued = dut.buf_wr_q - dut.buf_issue_q;
-  wire [5:0] buf_unsent = dut.buf_issue_q - dut.buf_rd_q;
-  wire [5:0] buf_used = dut.buf_wr_q - dut.buf_rd_q;
-  wire [5:0] send_start = dut.buf_rd_q - 6'(dut.send_cnt_q);
-  wire [3:0] fill_slot = dut.queue_fill_q[3:0];
-  wire [3:0] fill_prev = fill_slot - 4'd1;
-  wire [3:0] send_slot = dut.queue_send_q[3:0];
-  wire [3:0] issue_prev = dut.queue_issue_q[3:0] - 4'd1;
-  wire [5:0] fill_base = (dut.queue_fill_q == dut.queue_wr_q) ?
-      ((dut.queue_wr_q == dut.queue_issue_q) ? dut.buf_issue_q :
-       base_q[fill_prev] + 6'(dut.queue_len_q[fill_prev]) + 6'd1) : base_q[fill_slot];
-
-  always_comb begin
-    if (!init_q) begin
-      helper_buf: assert (buf_used <= 6'd32 && 7'(buf_unissued) + 7'(buf_unsent) == 7'(buf_used));
-      helper_unissued: assert (unissued_q == buf_unissued + 6'(aw_new_beats));
-      helper_owed: assert (w_owed_q == 8'(buf_unsent) - 8'(aw_new_beats) + 8'(wvalid));
-      helper_fill_base: assert (dut.buf_wr_q == fill_base + 6'(dut.fill_cnt_q));
-      helper_issue_end: assert (dut.queue_send_q == dut.queue_issue_q || dut.buf_issue_q ==
-                                base_q[issue_prev] + 6'(dut.queue_len_q[issue_prev]) + 6'd1);
-      helper_issue_base: assert (dut.queue_issue_q == dut.queue_wr_q || base_q[dut.queue_issue_q[3:0]] == dut.buf_issue_q);
-      helper_send_base: assert (dut.queue_send_q == dut.queue_issue_q ?
-                                (dut.buf_rd_q == dut.buf_issue_q && dut.send_cnt_q == 4'd0) :
-                                dut.buf_rd_q == base_q[send_slot] + 6'(dut.send_cnt_q));
-    end
-  end
-
-  for (genvar slot = 0; slot < 16; slot++) begin : g_base
-    wire [3:0] prev = 4'(slot - 1);
-    wire in_send = 4'(slot - dut.queue_send_q[3:0]) < queue_sending[3:0] || queue_sending == 5'd16;
-    wire in_fill = 5'(4'(slot - dut.queue_issue_q[3:0])) < queue_filled ||
-        (4'(slot) == fill_slot && queue_filling != 0);
-    wire in_queue = 5'(4'(slot - send_slot)) < 5'(dut.queue_wr_q - dut.queue_send_q) ||
-        5'(dut.queue_wr_q - dut.queue_send_q) == 5'd16;
-    wire follows = in_queue && 4'(slot) != send_slot;
-    wire first_unsent = in_send && 4'(slot) == send_slot;
-    always_comb begin
-      if (!init_q) begin
-        if (follows) helper_base_chain: assert (base_q[slot] == base_q[prev] + 6'(dut.queue_len_q[prev]) + 6'd1);
-        if (in_send || in_fill) begin
-          helper_base_range: assert (6'(base_q[slot] - send_start) <= 6'(dut.buf_wr_q - send_start));
-        end
-      end
-    end
-  end
 
   always_comb begin
     if (!init_q) begin

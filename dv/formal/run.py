@@ -10,6 +10,7 @@ import sys
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
+SIM_TIMEOUT = 600
 
 
 def read_list(path):
@@ -39,7 +40,14 @@ def run_sim(name, build, sim, seed):
     started = time.monotonic()
     command = shlex.split(sim) + ["-f", str(HERE.relative_to(pathlib.Path.cwd()) / f"sim_{name}.f"),
                                   "--top", f"sim_{name}", "--seed", str(seed)]
-    result = subprocess.run(command, capture_output=True, text=True)
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT)
+    except subprocess.TimeoutExpired as expired:
+        result = subprocess.CompletedProcess(command, 1, expired.stdout or "", expired.stderr or "")
+        result.stdout = result.stdout if isinstance(result.stdout, str) else result.stdout.decode()
+        result.stderr = result.stderr if isinstance(result.stderr, str) else result.stderr.decode()
+        result.stdout += f"timeout after {SIM_TIMEOUT} s\n"
+
     seconds = time.monotonic() - started
     (build / f"sim_{name}.log").write_text(result.stdout + result.stderr)
     closing = [line for line in result.stdout.splitlines() if line.startswith("formal-sim ")]

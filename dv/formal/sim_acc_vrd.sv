@@ -31,6 +31,11 @@ module sim_acc_vrd;
     logic [31:0] syndrome;
   } verdict_t;
 
+  int fails[PROPS];
+  int hits[PROPS];
+  string names[PROPS] = '{"verdict_kind", "verdict_fields", "verdict_bank", "fix_request",
+                          "verdict_fixed", "ref_single", "verdict_soon", "verdict_hold"};
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
@@ -269,6 +274,18 @@ module sim_acc_vrd;
     vrd_ready <= $urandom_range(2) == 0;
   end
 
+  // a unit that stops giving verdicts ends the run instead of hanging it
+  localparam int CYCLE_LIMIT = TILES * 300;
+  int cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == CYCLE_LIMIT) begin
+      $display("no progress: %0d of %0d verdicts taken after %0d cycles", taken, TILES, cycles);
+      fails[6]++;
+      report();
+    end
+  end
+
   initial begin
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -299,10 +316,6 @@ module sim_acc_vrd;
     since_row <= row_valid ? 0 : since_row + 1;
   end
 
-  int fails[PROPS];
-  int hits[PROPS];
-  string names[PROPS] = '{"verdict_kind", "verdict_fields", "verdict_bank", "fix_request",
-                          "verdict_fixed", "ref_single", "verdict_soon", "verdict_hold"};
 
   default clocking cb @(posedge clk);
   endclocking

@@ -27,6 +27,11 @@ module sim_cmd_sched;
     bit fault;
   } drain_t;
 
+  int fails[PROPS];
+  int hits[PROPS];
+  string names[PROPS] = '{"job_bank_free", "job_not_aborted", "drain_kept", "retry_record",
+                          "retry_first", "uncorrectable", "retry_progress", "layer_done"};
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
@@ -355,7 +360,15 @@ module sim_cmd_sched;
       end
       if (fail) layers_failed++;
       abort <= !done;
-      while (!(quiet && drains.size() == 0 && !drain_valid && !vrd_valid)) @(posedge clk);
+      budget = 4000;
+      while (!(quiet && drains.size() == 0 && !drain_valid && !vrd_valid) && budget != 0) begin
+        budget--;
+        @(posedge clk);
+      end
+      if (budget == 0) begin
+        $display("layer %0d does not end", layer);
+        fails[7]++;
+      end
       layer_end <= 1'b1;
       abort <= 1'b0;
       @(posedge clk);
@@ -366,10 +379,6 @@ module sim_cmd_sched;
     report();
   end
 
-  int fails[PROPS];
-  int hits[PROPS];
-  string names[PROPS] = '{"job_bank_free", "job_not_aborted", "drain_kept", "retry_record",
-                          "retry_first", "uncorrectable", "retry_progress", "layer_done"};
 
   default clocking cb @(posedge clk);
   endclocking

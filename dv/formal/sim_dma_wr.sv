@@ -3,7 +3,8 @@ module sim_dma_wr;
   localparam int N = 8;
   localparam int CYCLES = 40000;
   localparam int OUT_MAX = 8;
-  localparam int PROPS = 12;
+  localparam int PROPS = 13;
+  localparam int DONE_MAX = 3;
 
   typedef struct {
     logic [31:0] addr;
@@ -275,6 +276,13 @@ module sim_dma_wr;
         requests[0].answered == requests[0].total;
   end
 
+  // cycles without an error held back since the oldest request had all its responses
+  int done_wait;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !done_want || done) done_wait <= 0;
+    else if (!err_block) done_wait <= done_wait + 1;
+  end
+
   initial begin
     req_weight = 50;
     wd_weight = 70;
@@ -296,7 +304,7 @@ module sim_dma_wr;
   int hits[PROPS];
   string names[PROPS] = '{"outstanding", "burst_shape", "aw_stable", "w_stable", "buffered",
                           "w_no_wait", "w_last", "w_order", "aw_order", "done_order",
-                          "abort_quiet", "idle_true"};
+                          "abort_quiet", "idle_true", "done_soon"};
 
   default clocking cb @(posedge clk);
   endclocking
@@ -319,6 +327,7 @@ module sim_dma_wr;
   abort_quiet: assert property (abort |=> !aw_new) else fails[10]++;
   idle_true: assert property (idle |-> aw_open == 0 && !awvalid && !wvalid && aw_want == 0)
     else fails[11]++;
+  done_soon: assert property (done_wait <= DONE_MAX) else fails[12]++;
 
   cover property (aw_open == OUT_MAX) hits[0]++;
   cover property (awvalid && 10'(awaddr[11:3]) + 10'(awlen) == 10'd511) hits[1]++;
@@ -332,6 +341,7 @@ module sim_dma_wr;
   cover property (done) hits[9]++;
   cover property (abort) hits[10]++;
   cover property (idle && $past(!idle)) hits[11]++;
+  cover property (done_want && done_wait != 0) hits[12]++;
 
   task automatic report();
     int passed = 0;

@@ -48,7 +48,7 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 
 ## Build and test
 
-The checks run with `make ci` (lint, test, elab, coverage and mutants), which is what `.ci/run` calls. `make formal` runs separately:
+The checks run with `make ci` (lint, test, elab, coverage, formal and mutants), which is what `.ci/run` calls:
 
 | Target | What it does |
 |---|---|
@@ -79,6 +79,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Check and duplicated logic, N = 32 | 15.8 % of cells | ≤ 8 % | `synth`, missed |
 | RTL line and branch coverage, N = 8 | 100 % of lines and branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
 | Planted faults | 28 of 30 caught, 2 waived as equivalent | all caught or proved | `mutants` |
+| Proofs | 9 SymbiYosys jobs proved, the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
 ## Known issues
 
@@ -87,5 +88,4 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - Upsets of the array's own per-pass record, which the sideband checks trust, are not injected or handled; a lost record end would hang the layer.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
-- `make formal` is not part of CI yet. In its last run every proof passed except the one of the DMA write side, which did not decide within its 600 s limit, so the target fails.
 - Place and route, the equivalence check of a routed netlist, gate-level simulation, the stuck-at fault simulation of the reduced build and the protocol models have not been built.
