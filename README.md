@@ -88,4 +88,4 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - Upsets of the array's own per-pass record, which the sideband checks trust, are not injected or handled; a lost record end would hang the layer.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
-- Place and route, the equivalence check of a routed netlist, gate-level simulation, the stuck-at fault simulation of the reduced build and the protocol models have not been built.
+- Place and route, the equivalence check of a routed netlist, gate-level simulation and the stuck-at fault simulation of the reduced build have not been built.
