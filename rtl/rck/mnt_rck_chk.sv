@@ -77,7 +77,7 @@ module mnt_rck_chk #(
     end
   end
 
-  // checks run from the cycle after reset, so the reset net stays asynchronous only
+  // checks run from the cycle after reset and stay off while the reset is low
   logic live_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
