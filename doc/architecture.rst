@@ -113,6 +113,13 @@ Layer control
 
 ``cmd_abort`` is a level. It rises when a layer must end early (bus error, software abort, uncorrectable tile) and falls in the cycle in which the layer ends. While it is high every unit issues no new request, drops its queued work, discards read data and reports idle once nothing it started is still in flight. A unit does not wait for read data under abort, because the DMA drops requests it has not issued and its own idle covers the bursts still on the bus. Every unit drives an ``*_idle`` level that is high when it holds no work of the current layer. The layer ends when every tile is written and every unit is idle, or, under abort, when every unit is idle.
 
+Progress bounds
+~~~~~~~~~~~~~~~
+
+The command processor keeps the two progress bounds of the interface specification. The feeder pulses ``act_cmd_tile_fed`` with the bank in the cycle in which it presents the last pixel of a tile's last pass, which arms the tile bound of that bank, and the verdict of the bank disarms it. The stall bound counts cycles in which no pass starts, no verdict is taken and the DMA reports no activity on any AXI channel and nothing outstanding. A passed bound ends the layer through the clean abort with code UNCORRECTABLE and a TIMEOUT entry in the error log.
+
+The clean abort must end even when a single upset has corrupted a unit's control state. Under ``cmd_abort`` every unit other than the DMA therefore reports idle no later than ``ABORT_IDLE_MAX`` cycles after the later of the abort's rise and ``dma_idle``, whatever its records, counters and flags hold. No idle report depends on a count or a record that an upset can leave non-zero: once the unit's pipelines are empty of issued work, its in-flight records are cleared.
+
 DMA clients
 ~~~~~~~~~~~
 

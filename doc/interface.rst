@@ -219,7 +219,7 @@ A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYC
      - software wrote CTRL.ABORT
    * - 7
      - UNCORRECTABLE
-     - a tile failed its checks twice
+     - a tile failed its checks twice, or a progress bound was passed
 
 LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error of a layer is recorded. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
 
@@ -420,15 +420,29 @@ In a fault-free tile every syndrome is zero. The engine keeps two copies of the 
      - UNCORR
      - any other pattern
      - retry
+   * - 6
+     - TIMEOUT
+     - a progress bound was passed (see below); this kind appears only in the error log
+     - end the layer as UNCORRECTABLE
 
 A retry computes the tile again from the same weights and inputs. The verdict of the second attempt is handled like the first, except that a second CHECKER or UNCORR verdict ends the layer with code UNCORRECTABLE: ``fault_o`` rises, the tile is never written, and the layer ends through the clean abort. Two corrupted accumulators of lanes 0 to N − 1 in one tile always give at least two nonzero syndromes in one direction, so they are never corrected.
+
+Progress bounds
+~~~~~~~~~~~~~~~
+
+Two bounds make sure that a control event lost inside the engine never leaves a layer running without end.
+
+* Tile bound. The bound of a tile starts in the cycle after the feeder presents the last pixel of the tile's last pass to the array. When no verdict of that tile has been taken ``TILE_VERDICT_MAX`` = 1024 cycles later, the bound is passed. A verdict taken in the cycle in which the count reaches 1024 is in time.
+* Stall bound. While a layer runs and is not ending through the clean abort, the engine counts the consecutive cycles in which no pass starts, no verdict is taken, no AXI valid output or input is high and no AXI transaction is outstanding. When the count reaches ``LAYER_STALL_MAX`` = 4096, the bound is passed.
+
+A fault-free layer never passes either bound, whatever the memory latency and backpressure. When a bound is passed, the layer ends through the clean abort with code UNCORRECTABLE: ``fault_o`` rises, an error-log entry of kind TIMEOUT is appended, and the tile in question is never written. The tile is not retried. A lost control event leaves the in-flight records of the units in a state that cannot be trusted for a second attempt, and only the clean abort brings every unit back to a known idle state. Every output byte written before the end is correct.
 
 The stored accumulators are checked once more as the tile is written. Before a pixel is written, the sum of its N accumulators must equal its stored checksum-column value, and if it does not, neither that pixel nor any later pixel of the tile is written and the tile is handled like one with a CHECKER verdict (the drain re-check).
 
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. An entry is appended for every verdict other than CLEAN, for every verdict of a second attempt, CLEAN included, and for every failed drain re-check, in the order in which they occur and before the layer's end is reported. An entry that arrives while the log holds 16 entries is dropped and counted in CNT_LOG_DROPPED, and IRQ_STATUS.LOG_OVERFLOW is set.
+The error log is a FIFO of 16 entries. An entry is appended for every verdict other than CLEAN, for every verdict of a second attempt, CLEAN included, for every failed drain re-check and for a passed progress bound, in the order in which they occur and before the layer's end is reported. An entry that arrives while the log holds 16 entries is dropped and counted in CNT_LOG_DROPPED, and IRQ_STATUS.LOG_OVERFLOW is set.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +472,7 @@ The error log is a FIFO of 16 entries. An entry is appended for every verdict ot
      - 31:0
      - syndrome
 
-The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone.
+The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
 
 Requests that meet
 ------------------

@@ -89,7 +89,8 @@ enum mnt_verdict {
   MNT_VRD_ROW_CHECK = 2,
   MNT_VRD_COL_CHECK = 3,
   MNT_VRD_UNCORR = 4,
-  MNT_VRD_CHECKER = 5
+  MNT_VRD_CHECKER = 5,
+  MNT_VRD_TIMEOUT = 6
 };
 
 #define MNT_CHK_COPIES          (1u << 0)
@@ -97,6 +98,9 @@ enum mnt_verdict {
 #define MNT_CHK_EXIT            (1u << 2)
 #define MNT_CHK_SIDEBAND        (1u << 3)
 #define MNT_CHK_DRAIN           (1u << 4)
+
+#define MNT_TMO_TILE            (1u << 0)
+#define MNT_TMO_STALL           (1u << 1)
 
 /* layer descriptor, 16 words at a 64-byte aligned address */
 struct mnt_desc {

@@ -72,6 +72,11 @@ localparam integer LAST_OVERLAP_MIN = N + 64;
 localparam integer ACC_RD_LAT = 2;
 localparam integer VERDICT_MAX_LAT = 48;
 
+// progress bounds
+localparam integer TILE_VERDICT_MAX = 1024;
+localparam integer LAYER_STALL_MAX = 4096;
+localparam integer ABORT_IDLE_MAX = 256;
+
 // descriptor
 localparam integer DESC_BYTES = 64;
 localparam integer DESC_BEATS = DESC_BYTES / BEAT_BYTES;

@@ -81,6 +81,10 @@ localparam integer CHK_SRC_SIDEBAND = 3;
 localparam integer CHK_SRC_DRAIN = 4;
 localparam integer CHK_SRC_W = 4;
 
+// progress bounds, reported in the syndrome field of a TIMEOUT entry
+localparam integer TMO_SRC_TILE = 0;
+localparam integer TMO_SRC_STALL = 1;
+
 // verdict kinds, also the log entry kind
 localparam [2:0] VRD_CLEAN = 3'd0;
 localparam [2:0] VRD_CORRECTED = 3'd1;
@@ -88,6 +92,7 @@ localparam [2:0] VRD_ROW_CHECK = 3'd2;
 localparam [2:0] VRD_COL_CHECK = 3'd3;
 localparam [2:0] VRD_UNCORR = 3'd4;
 localparam [2:0] VRD_CHECKER = 3'd5;
+localparam [2:0] VRD_TIMEOUT = 3'd6;
 localparam integer VRD_W = 3;
 
 // descriptor word indices
