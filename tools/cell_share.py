@@ -40,6 +40,19 @@ def parse(path):
     return own, children
 
 
+FRACTION = re.compile(r"^(\d+)/\(N\s*([+-])\s*(\d+)\)$|^(\d+)/(\d+)$")
+
+
+def parse_fraction(text, size):
+    match = FRACTION.match(text)
+    if not match:
+        sys.exit(f"check list: cannot read the fraction {text!r}")
+    if match.group(1):
+        offset = int(match.group(3)) if match.group(2) == "+" else -int(match.group(3))
+        return int(match.group(1)) / (size + offset)
+    return int(match.group(4)) / int(match.group(5))
+
+
 def base(name):
     return re.sub(r"(__[0-9a-f]+)?(\$\d+)?$", "", name)
 
@@ -55,7 +68,7 @@ def main():
             line = line.split("#")[0].strip()
             if line:
                 name, _, fraction = line.partition(" ")
-                checks[name] = float(eval(fraction, {"__builtins__": {}}, {"N": size})) if fraction else 1.0
+                checks[name] = parse_fraction(fraction.strip(), size) if fraction else 1.0
 
     totals = {}
 

@@ -13,6 +13,8 @@ SYNTH := gatesyn
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_SUMMARY := tools/synth_summary.sh
 
-# router and equivalence
+# router and equivalence, under the flow scripts installed here
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
 ROUTER_EXE := /usr/local/bin/laypnr
 EQUIV := eqcheck
