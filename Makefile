@@ -45,7 +45,7 @@ mutants:
 synth:
 	@for size in $(SIZES); do \
 	  echo "synthesis N=$$size"; \
-	  mkdir -p $(BUILD)/synth; FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1 || \
+	  mkdir -p $(BUILD)/synth; $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1 || \
 	    { tail -20 $(BUILD)/synth/n$$size.log; exit 1; }; \
 	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size | tee $(BUILD)/synth/n$$size/summary.txt || exit 1; \
 	done
