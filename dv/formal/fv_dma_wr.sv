@@ -329,6 +329,7 @@ module fv_dma_wr (
       // last exactly on the final beat of each burst
       if (wvalid) w_last: assert (wlast == (w_beat_q == aw_len_fifo_q[aw_fifo_rd_q]));
 
+`ifndef NO_TRACKING
       // beats leave in the order they were taken
       if (beat_out) w_order: assert (wdata == beat_data_q && wstrb == beat_strb_q);
 
@@ -344,6 +345,7 @@ module fv_dma_wr (
       // done once per request, in order, after its responses, soon after them
       if (done_track) done_after_resp: assert (track_answered && track_issued);
       done_soon: assert (!track_q || track_wait_q <= DONE_MAX);
+`endif
       done_counted: assert (!done || done_owed_q != 0 || abort_q);
 `endif
 
