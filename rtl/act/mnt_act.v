@@ -144,7 +144,7 @@ module mnt_act #(
   output wire [PIX_W-1:0] act_arr_pixel_o;
   output wire [1:0] act_arr_tag_o;
   output wire act_arr_isum_valid_o;
-  output wire [N*ISUM_W-1:0] act_arr_isum_o;
+  output wire [ISUM_TOTAL_W-1:0] act_arr_isum_o;
   output wire act_rck_valid_o;
   input wire rck_act_ready_i;
   output wire [N*ISUM_W-1:0] act_rck_sums_o;
@@ -465,13 +465,14 @@ module mnt_act #(
   assign act_arr_pixel_o      = walk_pixel;
   assign act_arr_tag_o        = walk_tag;
 
-  // input sums from the skewed bytes
+  // row sums from the skewed bytes, pass totals from the word before the skew
   mnt_act_isum #(
       .N(N)
   ) u_isum (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cmd_abort_i         (cmd_abort_i),
+      .sp_word_i           (sp_word),
       .act_arr_data_i      (act_arr_data_o),
       .walk_valid_i        (walk_valid),
       .walk_pass_first_i   (walk_pass_first),

@@ -4,6 +4,7 @@ module mnt_act_isum #(
     clk_i,
     rst_ni,
     cmd_abort_i,
+    sp_word_i,
     act_arr_data_i,
     walk_valid_i,
     walk_pass_first_i,
@@ -31,10 +32,12 @@ module mnt_act_isum #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer META_W = SLOT_W + 3;
+  localparam integer COL_W = 8 + LOG_N;
 
   input wire clk_i;
   input wire rst_ni;
   input wire cmd_abort_i;
+  input wire [WORD_W-1:0] sp_word_i;
   input wire [WORD_W-1:0] act_arr_data_i;
   input wire walk_valid_i;
   input wire walk_pass_first_i;
@@ -45,7 +48,7 @@ module mnt_act_isum #(
   input wire walk_tile_first_i;
   input wire walk_tile_last_i;
   output wire act_arr_isum_valid_o;
-  output wire [N*ISUM_W-1:0] act_arr_isum_o;
+  output wire [ISUM_TOTAL_W-1:0] act_arr_isum_o;
   output wire act_rck_valid_o;
   input wire rck_act_ready_i;
   output wire [N*ISUM_W-1:0] act_rck_sums_o;
@@ -105,6 +108,48 @@ module mnt_act_isum #(
     end
   endgenerate
 
+  // pass totals for the exit check, from the word before the skew
+  reg [COL_W-1:0] col_s1;
+  reg valid_s1;
+  reg first_s1;
+  reg buf_s1;
+  reg [ISUM_TOTAL_W-1:0] total0_q;
+  reg [ISUM_TOTAL_W-1:0] total1_q;
+
+  integer byte_index;
+  reg [COL_W-1:0] col;
+
+  always @(*) begin
+    col = {COL_W{1'b0}};
+    for (byte_index = 0; byte_index < N; byte_index = byte_index + 1) begin
+      col = col + {{(COL_W - 8) {sp_word_i[8*byte_index+7]}}, sp_word_i[8*byte_index+:8]};
+    end
+  end
+
+  wire [ISUM_TOTAL_W-1:0] col_ext = {{(ISUM_TOTAL_W - COL_W) {col_s1[COL_W-1]}}, col_s1};
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s1 <= 1'b0;
+      first_s1 <= 1'b0;
+      buf_s1   <= 1'b0;
+    end else begin
+      valid_s1 <= walk_valid_i;
+      first_s1 <= walk_pass_first_i;
+      buf_s1   <= walk_buf_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    col_s1 <= col;
+    if (valid_s1 && !buf_s1) begin
+      total0_q <= first_s1 ? col_ext : total0_q + col_ext;
+    end
+    if (valid_s1 && buf_s1) begin
+      total1_q <= first_s1 ? col_ext : total1_q + col_ext;
+    end
+  end
+
   // pass metadata, taken with pixel 0
   reg [META_W-1:0] meta0_q;
   reg [META_W-1:0] meta1_q;
@@ -148,7 +193,7 @@ module mnt_act_isum #(
   wire [META_W-1:0] head_meta = head_q ? meta1_q : meta0_q;
 
   assign act_arr_isum_valid_o = done_q;
-  assign act_arr_isum_o       = done_buf_q ? sums1 : sums0;
+  assign act_arr_isum_o       = done_buf_q ? total1_q : total0_q;
   assign act_rck_valid_o      = head_full && !cmd_abort_i;
   assign act_rck_sums_o       = head_q ? sums1 : sums0;
   assign act_rck_slot_o       = head_meta[META_W-1:3];

@@ -12,8 +12,8 @@ module mnt_array #(
     input wire                         act_arr_bank_i,
     input wire [      $clog2(8*N)-1:0] act_arr_pixel_i,
     input wire [                  1:0] act_arr_tag_i,
-    input wire                         act_arr_isum_valid_i,
-    input wire [N*(8+$clog2(8*N))-1:0] act_arr_isum_i,
+    input wire                                act_arr_isum_valid_i,
+    input wire [8+$clog2(8*N)+$clog2(N)-1:0] act_arr_isum_i,
 
     input wire                   wgt_arr_sh_valid_i,
     input wire [  $clog2(N)-1:0] wgt_arr_sh_row_i,
@@ -34,7 +34,9 @@ module mnt_array #(
 
     output wire       arr_acc_fault_valid_o,
     output wire       arr_acc_fault_bank_o,
-    output wire [3:0] arr_acc_fault_src_o
+    output wire [3:0] arr_acc_fault_src_o,
+
+    output wire arr_idle_o
 );
 
   // shared sizes and codes, only some are used here
@@ -255,14 +257,8 @@ module mnt_array #(
   assign arr_acc_bank_o = side_bank[ARR_OUT_LAT];
   assign arr_acc_pixel_o = side_pixel[ARR_OUT_LAT*PIX_W+:PIX_W];
 
-  // taps behind each row's checksum cell, the exit sums take their passes from the record
-  wire [SIDE_DEPTH-1:0] exp_valid;
-  wire [SIDE_DEPTH-1:0] exp_first;
+  // taps behind each row's checksum cell
   wire [WORD_W-1:0] exit_act;
-  wire [N-1:0] exit_valid;
-  wire [N-1:0] exit_first;
-  wire [N-1:0] exit_next_valid;
-  wire [N-1:0] exit_next_first;
   wire [N-1:0] tap_valid;
   wire [N-1:0] tap_bank;
   wire [2*N-1:0] tap_tag;
@@ -271,10 +267,6 @@ module mnt_array #(
   generate
     for (r = 0; r < N; r = r + 1) begin : g_tap
       assign exit_act[8*r+:8] = g_row[r].ck_act;
-      assign exit_valid[r] = exp_valid[r+CK_STAGE-1];
-      assign exit_first[r] = exp_first[r+CK_STAGE-1];
-      assign exit_next_valid[r] = exp_valid[r+CK_STAGE-2];
-      assign exit_next_first[r] = exp_first[r+CK_STAGE-2];
       assign cell_tag[2*r+:2] = g_row[r].ck_tag;
       assign tap_valid[r] = side_valid[r+CK_STAGE];
       assign tap_bank[r] = side_bank[r+CK_STAGE];
@@ -286,6 +278,53 @@ module mnt_array #(
   wire [1:0] exit_err;
   wire [1:0] side_err;
   wire [1:0] tag_err;
+  wire exit_valid;
+  wire exit_first;
+  wire exit_next_valid;
+  wire exit_next_first;
+  wire chk_bank;
+  wire exit_idle;
+  wire side_idle;
+
+  // the exit total of a pixel leaves the column adder one cycle behind the last row
+  mnt_array_side #(
+      .N(N)
+  ) u_side (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_valid_i       (act_arr_valid_i),
+      .in_first_i       (act_arr_pass_first_i),
+      .in_tile_first_i  (act_arr_tile_first_i),
+      .in_tile_last_i   (act_arr_tile_last_i),
+      .in_bank_i        (act_arr_bank_i),
+      .in_tag_i         (act_arr_tag_i),
+      .head_valid_i     (side_valid[ARR_OUT_LAT]),
+      .head_first_i     (side_first[ARR_OUT_LAT]),
+      .head_bank_i      (side_bank[ARR_OUT_LAT]),
+      .head_ok_o        (head_ok),
+      .exit_valid_i     (side_valid[SIDE_DEPTH-1]),
+      .exit_first_i     (side_first[SIDE_DEPTH-1]),
+      .exit_next_valid_i(side_valid[SIDE_DEPTH-2]),
+      .exit_next_first_i(side_first[SIDE_DEPTH-2]),
+      .exit_valid_o     (exit_valid),
+      .exit_first_o     (exit_first),
+      .exit_next_valid_o(exit_next_valid),
+      .exit_next_first_o(exit_next_first),
+      .chk_valid_i      (side_valid[SIDE_DEPTH]),
+      .chk_first_i      (side_first[SIDE_DEPTH]),
+      .chk_tile_first_i (side_tile_first[SIDE_DEPTH]),
+      .chk_tile_last_i  (side_tile_last[SIDE_DEPTH]),
+      .chk_bank_i       (side_bank[SIDE_DEPTH]),
+      .chk_pixel_i      (side_pixel[SIDE_DEPTH*PIX_W+:PIX_W]),
+      .chk_tag_i        (side_tag[SIDE_DEPTH*2+:2]),
+      .chk_next_valid_i (side_valid[SIDE_DEPTH-1]),
+      .chk_next_first_i (side_first[SIDE_DEPTH-1]),
+      .chk_bank_o       (chk_bank),
+      .end_valid_o      (arr_acc_end_valid_o),
+      .end_bank_o       (arr_acc_end_bank_o),
+      .idle_o           (side_idle),
+      .err_o            (side_err)
+  );
 
   mnt_array_exit #(
       .N(N)
@@ -298,41 +337,13 @@ module mnt_array #(
       .act_i       (exit_act),
       .valid_i     (exit_valid),
       .first_i     (exit_first),
-      .bank_i      (tap_bank),
       .next_valid_i(exit_next_valid),
       .next_first_i(exit_next_first),
+      .bank_i      (chk_bank),
       .isum_valid_i(act_arr_isum_valid_i),
       .isum_i      (act_arr_isum_i),
+      .idle_o      (exit_idle),
       .err_o       (exit_err)
-  );
-
-  mnt_array_side #(
-      .N(N)
-  ) u_side (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .in_valid_i      (act_arr_valid_i),
-      .in_first_i      (act_arr_pass_first_i),
-      .in_tile_first_i (act_arr_tile_first_i),
-      .in_tile_last_i  (act_arr_tile_last_i),
-      .in_bank_i       (act_arr_bank_i),
-      .in_tag_i        (act_arr_tag_i),
-      .head_valid_i    (side_valid[ARR_OUT_LAT]),
-      .head_first_i    (side_first[ARR_OUT_LAT]),
-      .head_bank_i     (side_bank[ARR_OUT_LAT]),
-      .head_ok_o       (head_ok),
-      .chk_valid_i     (side_valid[SIDE_DEPTH]),
-      .chk_first_i     (side_first[SIDE_DEPTH]),
-      .chk_tile_first_i(side_tile_first[SIDE_DEPTH]),
-      .chk_tile_last_i (side_tile_last[SIDE_DEPTH]),
-      .chk_bank_i      (side_bank[SIDE_DEPTH]),
-      .chk_pixel_i     (side_pixel[SIDE_DEPTH*PIX_W+:PIX_W]),
-      .chk_tag_i       (side_tag[SIDE_DEPTH*2+:2]),
-      .exp_valid_o     (exp_valid),
-      .exp_first_o     (exp_first),
-      .end_valid_o     (arr_acc_end_valid_o),
-      .end_bank_o      (arr_acc_end_bank_o),
-      .err_o           (side_err)
   );
 
   mnt_array_tag #(
@@ -383,5 +394,9 @@ module mnt_array #(
   assign arr_acc_fault_valid_o = fault_valid_q;
   assign arr_acc_fault_bank_o  = fault_bank_q;
   assign arr_acc_fault_src_o   = fault_src_q;
+
+  // idle once no pixel, pass record or fault report is left in flight
+  assign arr_idle_o = !(|side_valid[SIDE_DEPTH:1]) && side_idle && exit_idle &&
+      !(|pend_exit_q) && !(|pend_side_q) && !fault_valid_q;
 
 endmodule

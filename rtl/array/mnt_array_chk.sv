@@ -35,7 +35,12 @@ module mnt_array_chk #(
     input logic exit_isum_take,
     input logic exit_lost,
     input logic exit_full,
-    input logic side_full
+    input logic arr_idle_o,
+    input logic record_ok,
+    input logic record_write,
+    input logic [$clog2((2*N+1)/16+2)-1:0] record_index,
+    input logic [2*N+1:0] record_valid,
+    input logic [(2*N+2)*$clog2((2*N+1)/16+2)-1:0] record_line
 );
 
   // shared sizes and codes, only some are used here
@@ -46,6 +51,21 @@ module mnt_array_chk #(
 
   localparam int AGE_MAX = 1 << 16;
   localparam int SIDE_DEPTH = ARR_OUT_LAT + N;
+  localparam int IDLE_LAT = 2 * N + 8;
+  localparam int REC_IDX_W = $clog2((2 * N + 1) / 16 + 2);
+
+  // cycles since the last input pixel, and whether a pixel in flight names the record written
+  int quiet;
+  logic record_named;
+
+  always_comb begin
+    record_named = 1'b0;
+    for (int i = 0; i < SIDE_DEPTH; i++) begin
+      if (record_valid[i] && record_line[i*REC_IDX_W+:REC_IDX_W] == record_index) begin
+        record_named = 1'b1;
+      end
+    end
+  end
 
   // sideband of the previous cycle
   logic valid_q;
@@ -93,6 +113,7 @@ module mnt_array_chk #(
       end_hist_q <= '0;
       end_bank_hist_q <= '0;
       warm <= 0;
+      quiet <= 0;
       live_q <= 1'b0;
     end else begin
       valid_q <= act_arr_valid_i;
@@ -121,6 +142,7 @@ module mnt_array_chk #(
       };
       end_bank_hist_q <= {end_bank_hist_q[SIDE_DEPTH-2:0], bank_q};
       warm <= (warm < ARR_OUT_LAT + 1) ? warm + 1 : warm;
+      quiet <= act_arr_valid_i ? 0 : (quiet < AGE_MAX ? quiet + 1 : quiet);
       live_q <= 1'b1;
     end
   end
@@ -193,9 +215,17 @@ module mnt_array_chk #(
   assert property (@(posedge clk_i) disable iff (!live) !exit_lost);
   a_isum_room :
   assert property (@(posedge clk_i) disable iff (!live) exit_full |-> !act_arr_isum_valid_i);
+  // a record is rewritten only once no pixel in flight names it
   a_record_room :
-  assert property (@(posedge clk_i) disable iff (!live)
-      act_arr_valid_i && act_arr_pass_first_i |-> !side_full);
+  assert property (@(posedge clk_i) disable iff (!live) record_write |-> !record_named);
+  a_record_ok :
+  assert property (@(posedge clk_i) disable iff (!live) record_ok);
+  // whatever the records hold, the array is idle a fixed time after its last input pixel
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!live) quiet >= IDLE_LAT |-> arr_idle_o);
+  a_idle_empty :
+  assert property (@(posedge clk_i) disable iff (!live) arr_idle_o |-> !arr_acc_valid_o &&
+      !arr_acc_end_valid_o && !arr_acc_fault_valid_o);
 
   // outputs
   a_out_valid :
@@ -269,5 +299,10 @@ bind mnt_array mnt_array_chk #(
     .exit_isum_take       (u_exit.isum_take),
     .exit_lost            (u_exit.lost),
     .exit_full            (u_exit.full),
-    .side_full            (u_side.full)
+    .arr_idle_o           (arr_idle_o),
+    .record_ok            (&u_side.line_ok && u_side.wr_ok),
+    .record_write         (u_side.pass_start),
+    .record_index         (u_side.next_ptr),
+    .record_valid         (u_side.exp_valid_q),
+    .record_line          (u_side.exp_idx_q)
 );

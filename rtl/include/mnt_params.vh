@@ -20,6 +20,7 @@ localparam integer PSUM_W = 16 + LOG_N;
 localparam integer FILT_W = 8 + LOG_N;
 localparam integer CSUM_W = 16 + 2 * LOG_N;
 localparam integer ISUM_W = 8 + $clog2(8 * N);
+localparam integer ISUM_TOTAL_W = ISUM_W + LOG_N;
 localparam integer ACC_W = 32;
 
 // weight store

@@ -81,6 +81,8 @@ module mnt_top #(
   // idle reports
   wire dma_idle;
   wire act_idle;
+  wire arr_idle;
+  wire feed_idle;
   wire wgt_idle;
   wire rck_idle;
   wire acc_idle;
@@ -172,7 +174,7 @@ module mnt_top #(
   wire [PIX_W-1:0] act_arr_pixel;
   wire [1:0] act_arr_tag;
   wire act_arr_isum_valid;
-  wire [N*ISUM_W-1:0] act_arr_isum;
+  wire [ISUM_TOTAL_W-1:0] act_arr_isum;
 
   // input sums to the row checker
   wire act_rck_valid;
@@ -298,7 +300,7 @@ module mnt_top #(
       .cmd_layer_start_o          (cmd_layer_start),
       .cmd_abort_o                (cmd_abort),
       .dma_idle_i                 (dma_idle),
-      .act_idle_i                 (act_idle),
+      .act_idle_i                 (feed_idle),
       .wgt_idle_i                 (wgt_idle),
       .rck_idle_i                 (rck_idle),
       .acc_idle_i                 (acc_idle),
@@ -573,8 +575,12 @@ module mnt_top #(
       .arr_acc_end_bank_o   (arr_acc_end_bank),
       .arr_acc_fault_valid_o(arr_acc_fault_valid),
       .arr_acc_fault_bank_o (arr_acc_fault_bank),
-      .arr_acc_fault_src_o  (arr_acc_fault_src)
+      .arr_acc_fault_src_o  (arr_acc_fault_src),
+      .arr_idle_o           (arr_idle)
   );
+
+  // the array reports idle with the feeder
+  assign feed_idle = act_idle && arr_idle;
 
   mnt_rck #(
       .N(N)
