@@ -40,6 +40,8 @@ module mnt_act_chk #(
     act_arr_pixel_o,
     act_arr_tag_o,
     act_arr_isum_valid_o,
+    act_arr_isum_o,
+    isum_rows,
     act_rck_valid_o,
     rck_act_ready_i,
     act_rck_sums_o,
@@ -100,6 +102,8 @@ module mnt_act_chk #(
   input logic [PIX_W-1:0] act_arr_pixel_o;
   input logic [1:0] act_arr_tag_o;
   input logic act_arr_isum_valid_o;
+  input logic [ISUM_TOTAL_W-1:0] act_arr_isum_o;
+  input logic [N*ISUM_W-1:0] isum_rows;
   input logic act_rck_valid_o;
   input logic rck_act_ready_i;
   input logic [N*ISUM_W-1:0] act_rck_sums_o;
@@ -443,6 +447,19 @@ module mnt_act_chk #(
     end
   end
 
+  // the pass total for the exit check equals the sum of the row sums
+  logic signed [ISUM_TOTAL_W-1:0] rows_total;
+  always_comb begin
+    rows_total = '0;
+    for (int r = 0; r < N; r++) begin
+      rows_total += ISUM_TOTAL_W'($signed(isum_rows[r*ISUM_W+:ISUM_W]));
+    end
+  end
+
+  a_isum_total :
+  assert property (@(posedge clk_i) disable iff (!live_q || !rst_ni)
+      act_arr_isum_valid_o |-> act_arr_isum_o == rows_total);
+
   // a tile's last pass overlaps at most one verdict, and only when long
   int   awaiting;
   int   await_at_start;
@@ -527,6 +544,8 @@ bind mnt_act mnt_act_chk #(
     .act_arr_pixel_o       (act_arr_pixel_o),
     .act_arr_tag_o         (act_arr_tag_o),
     .act_arr_isum_valid_o  (act_arr_isum_valid_o),
+    .act_arr_isum_o        (act_arr_isum_o),
+    .isum_rows             (u_isum.done_buf_q ? u_isum.sums1 : u_isum.sums0),
     .act_rck_valid_o       (act_rck_valid_o),
     .rck_act_ready_i       (rck_act_ready_i),
     .act_rck_sums_o        (act_rck_sums_o),

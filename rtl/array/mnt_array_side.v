@@ -125,9 +125,10 @@ module mnt_array_side #(
   wire rec_ok = !(^rec);
   wire rec_bank = rec[REC_BANK];
   wire [REC_W-2:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
-  wire trusted = line_ok[DELAY-1] && line_ok[DELAY-2] && (!exp_valid || rec_ok);
+  wire sound = line_ok[DELAY-1] && (!exp_valid || rec_ok);
+  wire trusted = sound && line_ok[DELAY-2];
 
-  wire mismatch = !trusted || (chk_valid_i != exp_valid) ||
+  wire mismatch = !sound || (chk_valid_i != exp_valid) ||
                   (exp_valid && ((chk_first_i != exp_first) ||
                                  (chk_pixel_i != exp_pixel) ||
                                  (chk_rec != rec[REC_W-2:0])));
@@ -138,12 +139,12 @@ module mnt_array_side #(
   wire end_now = trusted ? (exp_last && rec[REC_TILE_LAST]) : (chk_last && chk_tile_last_i);
   wire end_bank = trusted ? rec_bank : chk_bank_i;
 
-  assign chk_bank_o = end_bank;
-
   // a fault is charged to the bank of a sound record, else to the travelling bank
   wire head_trusted = line_ok[HEAD-1] && (!head_valid || head_rec_ok);
   wire head_bank = (head_trusted && head_valid) ? head_rec_bank : head_bank_i;
-  wire chk_bank = (trusted && exp_valid) ? rec_bank : chk_bank_i;
+  wire chk_bank = (sound && exp_valid) ? rec_bank : chk_bank_i;
+
+  assign chk_bank_o = chk_bank;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
