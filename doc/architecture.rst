@@ -41,6 +41,10 @@ The RTL is written once for a parameter ``N`` and is built at N = 32 (the produc
      - 8 + log2 8N
      - 16
      - 14
+   * - Pass total of the input sums (``ISUM_TOTAL_W``)
+     - 8 + log2 8N + log2 N
+     - 21
+     - 17
    * - Scratchpad
      - ``SP_WORDS`` words in 8 banks
      - 8,192
@@ -83,7 +87,7 @@ Units
      - weight store, checksum filter built twice, shadow-weight load with a read-time row check, row reads for the row checker
    * - MAC array
      - ``mnt_array``
-     - N × N cells and the checksum column, weight swap with the data, exit sums, sideband and pass-tag checks
+     - N × N cells and the checksum column, weight swap with the data, exit check, pass record, sideband and pass-tag checks
    * - Row checker
      - ``mnt_rck``
      - N lanes that dot each output channel's weights with the input sums, accumulated over the tile
@@ -94,7 +98,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit sums, both filter builders and the read-time row check, both syndrome copies with the verdict compare, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders and the read-time row check, both syndrome copies with the verdict compare, and the output stage's re-check of every drained pixel.
 
 Naming
 ------
@@ -159,12 +163,20 @@ With T0 the cycle of ``act_wgt_pass_start``, the feeder presents the byte of row
 
 Cell (r, k) copies its shadow weight into its active weight at the end of cycle T0 + r + k, so pixel 0 of the pass is the first to use it. Column k presents pixel p's psum in cycle T0 + p + ``ARR_OUT_LAT`` + k on ``arr_acc_psum[k]``, and the checksum column presents its psum in cycle T0 + p + ``ARR_OUT_LAT`` + N on ``arr_acc_csum``. The array's output sideband is in lane 0 timing (cycle T0 + p + ``ARR_OUT_LAT``), and the accumulator moves it one lane per cycle.
 
-The sideband travels through the array in a delay line next to the data. The array also keeps its own record of every pass, taken at its input: the valid and pass-first flags of each cycle in a second delay line, and the tile flags, bank and pass tag of each pass in a small queue. The record is used wherever a lost flag would do lasting harm.
+The sideband travels through the array in a delay line next to the data. The array also keeps its own record of every pass, taken at its input, and uses it wherever a lost flag would do lasting harm. The record has two parts:
 
-* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with the record. A disagreeing pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault of the bank that the record names. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
-* Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record, and every difference is reported in the same way.
-* Each row's exit sum follows the valid pixels and pass boundaries of the record, so it stays paired with the feeder's input sums after a sideband upset.
-* The end of every tile is taken from the record alone. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``.
+* A record entry per pass, written at the pass's first pixel into one of a few entries in turn. It holds the bank, the tile-first and tile-last flags, the pass tag and a parity bit.
+* A second delay line, in which every pixel carries its valid and pass-first flags, the index of its pass's entry and a parity bit over the three. A pixel therefore finds its own entry without a read pointer.
+
+A single upset can corrupt the record or the travelling sideband, never both. Wherever the record is read, a part that fails its parity is replaced by the travelling flags, and the case is reported as a sideband fault.
+
+* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with a record that passes its parity. A disagreeing pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault of the bank that the record names, or of the travelling bank when the record fails its parity. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
+* Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record, and every difference or parity failure is reported in the same way.
+* The exit totals follow the valid pixels and pass boundaries of the record, so they stay paired with the feeder's pass totals after a sideband upset.
+* The end of every tile is taken from the record. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``. While the record of the pixel or of the pixel after it fails its parity, the end and its bank are taken from the travelling sideband, so an upset of the record neither loses the end of a tile nor adds one.
+* A parity failure of the entry write pointer is reported as a sideband fault of both banks.
+
+The entries are sized for the passes that can be in flight between the array input and the check point, and a record is rewritten only after the last pixel that names it has been checked.
 
 Pass starts are at least ``PASS_MIN_PERIOD`` cycles apart, and a shorter pass is followed by idle cycles, so that one pixel of two passes reaches an accumulator lane at least that far apart. The feeder starts a tile's pass only when the rows it reads are resident in the scratchpad, its input-sum buffer is free and the shadow is ready.
 
@@ -173,7 +185,17 @@ The feeder starts a tile's last pass only when no earlier last pass is waiting f
 Input sums
 ~~~~~~~~~~
 
-The input sum S[r] of a pass is the signed sum of exactly the bytes driven into row r for the pass's valid pixels, after padding and channel zeroing. The feeder presents each pass's sums to the row checker (``act_rck``, valid/ready, with the slot, the bank and the tile's first and last pass flags) no later than ``ISUM_MAX_LAT`` cycles after the cycle of the pass's last pixel on the sideband (T0 + L − 1), and no earlier than that cycle. It also pulses ``act_arr_isum_valid`` with the same sums once per pass, in pass order and no later than that, for the array's exit-sum check. A pass is not started while its sums would have no buffer.
+The input sum S[r] of a pass is the signed sum of exactly the bytes driven into row r for the pass's valid pixels, after padding and channel zeroing. The feeder presents each pass's sums to the row checker (``act_rck``, valid/ready, with the slot, the bank and the tile's first and last pass flags) no later than ``ISUM_MAX_LAT`` cycles after the cycle of the pass's last pixel on the sideband (T0 + L − 1), and no earlier than that cycle. It also pulses ``act_arr_isum_valid`` once per pass, in pass order and no later than that, with the pass total ``act_arr_isum`` for the array's exit check. The pass total equals the sum of the pass's S[r], and it is taken from the driven word before the skew, so an upset in the skew registers, which the row sums and the array see alike, still fails the exit check. A pass is not started while its sums would have no buffer.
+
+Exit check
+~~~~~~~~~~
+
+A single upset of an activation register inside the array changes exactly one byte leaving the checksum column. The array therefore checks one total per pass. The bytes leaving the checksum cells are added along the rows, row r one cycle after row r − 1, which undoes the skew and yields the column total of pixel p one cycle after row N − 1 has passed it. The column totals of a pass are added in the exit total, which is segmented by the record. The feeder's pass totals wait in a queue in pass order, and each exit total is compared with the head of the queue. A pass whose total has not arrived ``ISUM_MAX_LAT`` cycles after its last pixel gets an entry marked lost, which fails the compare, and a total that no pass is owed is also a fault. Both are reported as an exit fault of the bank that the pass's record names. The queue holds the passes that can end within 2N + 2 cycles, and it is realigned once no pixel has entered for 2N + 4 cycles.
+
+Array idle
+~~~~~~~~~~
+
+The array reports idle (``arr_idle``) when no pixel is in its delay lines, its exit queue has been realigned and no fault report is pending. It is idle no later than 2N + 8 cycles after its last input pixel, whatever its records hold. The top level reports the feeder and the array idle together to the command processor.
 
 Row checker
 ~~~~~~~~~~~

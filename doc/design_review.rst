@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again, and DR-20 and DR-21 from the rework of the array's checks.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +107,13 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A value whose bank disagrees with the pass record is not presented to the accumulator, and the record's bank is flagged.
      - ``fault_side_bank_early_n8``, ``fault_side_bank_early_n32``
+   * - DR-20
+     - The tile-last bit of the array's pass record flips while the tile's last pass is in flight. The array never sends the tile's end, the accumulator never closes the tile, and the layer waits for the tile bound. A flip of the record's bank bit sends the pass's values towards the other bank's owner.
+     - serious
+     - Every record entry and every position of the record's delay line carries a parity bit, and each pixel carries the index of its own entry. A part of the record that fails its parity where it is read is replaced by the travelling sideband, which the same upset cannot have changed, and a sideband fault of the travelling bank is reported. The tile is retried.
+     - not covered yet: the top-level injection tests of the record are not written
+   * - DR-21
+     - A byte flips in the feeder's skew registers. The array, its checksum column and the row sums all take the same wrong byte, so every syndrome is zero and the wrong value is written as clean.
+     - serious
+     - The pass total for the exit check is summed from the driven word before the skew, so the total of the bytes leaving the array differs from it.
+     - not covered yet: the skew registers have no injection site
