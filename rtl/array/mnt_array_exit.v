@@ -137,7 +137,7 @@ module mnt_array_exit #(
       due_q <= {DUE_DELAY{1'b0}};
       in_valid_q <= 1'b0;
       in_bank_q <= 1'b0;
-      idle_cnt_q <= {IDLE_W{1'b0}};
+      idle_cnt_q <= IDLE_LAST;
       stray_s1 <= 1'b0;
       stray_bank_s1 <= 1'b0;
       err_s1 <= 2'b00;

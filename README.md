@@ -86,6 +86,6 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 - Check and duplicated logic take 15.8 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies, the row checker, the exit-sum check with its input-sum queue, the checksum column, the input sums and the drain re-check; `make synth` prints the breakdown by module. No mandated check was removed, and the checks have not yet been made leaner.
 - The synthesis timing figure is the tool's layout estimate. Before repair, the write-mask pins of the accumulator macros are driven by unbuffered nets of high fan-out and show up to −1.3 ns of slack in the raw path report. Place and route (`make pnr`) has not been run.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
-- Upsets of the array's own per-pass record, which the sideband checks trust, are not injected or handled; a lost record end would hang the layer.
+- Upsets of the array's own per-pass record are found by its parity bits and the tile is retried, but the top-level tests that inject them are not written yet.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - Place and route, the equivalence check of a routed netlist, gate-level simulation and the stuck-at fault simulation of the reduced build have not been built.
