@@ -20,7 +20,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-2
      - An activation register inside the array flips in a row whose only nonzero weight is one output channel. The checksum column sees the same wrong value, so only one row syndrome appears and the tile is written as good data.
      - serious
-     - The activations leaving the checksum column are summed per row and pass and compared with the feeder's input sums.
+     - The activations leaving the checksum column are summed over all rows for each pass and compared with the feeder's pass total of its input sums.
      - ``fault_dr2_n8``, ``fault_dr2_n32``
    * - DR-3
      - With P above 32, a tile of the next k-group takes the free bank and waits for weights that load only after the current k-group is released, while the current k-group's last tile needs a retry. The retry waits forever.
