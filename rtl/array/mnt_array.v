@@ -4,15 +4,15 @@ module mnt_array #(
     input wire clk_i,
     input wire rst_ni,
 
-    input wire [              8*N-1:0] act_arr_data_i,
-    input wire                         act_arr_valid_i,
-    input wire                         act_arr_pass_first_i,
-    input wire                         act_arr_tile_first_i,
-    input wire                         act_arr_tile_last_i,
-    input wire                         act_arr_bank_i,
-    input wire [      $clog2(8*N)-1:0] act_arr_pixel_i,
-    input wire [                  1:0] act_arr_tag_i,
-    input wire                                act_arr_isum_valid_i,
+    input wire [                    8*N-1:0] act_arr_data_i,
+    input wire                               act_arr_valid_i,
+    input wire                               act_arr_pass_first_i,
+    input wire                               act_arr_tile_first_i,
+    input wire                               act_arr_tile_last_i,
+    input wire                               act_arr_bank_i,
+    input wire [            $clog2(8*N)-1:0] act_arr_pixel_i,
+    input wire [                        1:0] act_arr_tag_i,
+    input wire                               act_arr_isum_valid_i,
     input wire [8+$clog2(8*N)+$clog2(N)-1:0] act_arr_isum_i,
 
     input wire                   wgt_arr_sh_valid_i,
@@ -392,8 +392,8 @@ module mnt_array #(
   end
 
   assign arr_acc_fault_valid_o = fault_valid_q;
-  assign arr_acc_fault_bank_o  = fault_bank_q;
-  assign arr_acc_fault_src_o   = fault_src_q;
+  assign arr_acc_fault_bank_o = fault_bank_q;
+  assign arr_acc_fault_src_o = fault_src_q;
 
   // idle once no pixel, pass record or fault report is left in flight
   assign arr_idle_o = !(|side_valid[SIDE_DEPTH:1]) && side_idle && exit_idle &&

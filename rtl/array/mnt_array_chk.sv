@@ -55,7 +55,7 @@ module mnt_array_chk #(
   localparam int REC_IDX_W = $clog2((2 * N + 1) / 16 + 2);
 
   // cycles since the last input pixel, and whether a pixel in flight names the record written
-  int quiet;
+  int   quiet;
   logic record_named;
 
   always_comb begin

@@ -15,7 +15,7 @@ module mnt_array_exit #(
     input wire           next_first_i,
     input wire           bank_i,
 
-    input wire                                    isum_valid_i,
+    input wire                               isum_valid_i,
     input wire [8+$clog2(8*N)+$clog2(N)-1:0] isum_i,
 
     output wire       idle_o,
@@ -56,7 +56,7 @@ module mnt_array_exit #(
       end else begin : g_chain
         localparam integer IN_W = 8 + $clog2(r);
 
-        wire [IN_W-1:0] sum_in = g_col[r-1].sum_q;
+        wire [ IN_W-1:0] sum_in = g_col[r-1].sum_q;
         wire [SUM_W-1:0] sum_ext = {{(SUM_W - IN_W + 1) {sum_in[IN_W-1]}}, sum_in[IN_W-2:0]};
         wire [SUM_W-1:0] act_ext = {{(SUM_W - 7) {act[7]}}, act[6:0]};
 
@@ -182,6 +182,6 @@ module mnt_array_exit #(
   end
 
   assign idle_o = idle;
-  assign err_o = err_s1;
+  assign err_o  = err_s1;
 
 endmodule

@@ -18,24 +18,24 @@ module mnt_array_idle_chk #(
   localparam int IDLE_LAT = 2 * N + 8;
 
   // cycles since the later of the abort's rise and dma_idle, and since the last pixel in
-  int settled;
-  int quiet;
+  int   settled;
+  int   quiet;
   logic abort_q;
   logic live_q;
 
-  wire live = live_q && rst_ni;
+  wire  live = live_q && rst_ni;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settled <= 0;
-      quiet <= 0;
+      quiet   <= 0;
       abort_q <= 1'b0;
-      live_q <= 1'b0;
+      live_q  <= 1'b0;
     end else begin
       settled <= (cmd_abort && abort_q && dma_idle) ? settled + 1 : 0;
-      quiet <= act_arr_valid ? 0 : (quiet < IDLE_LAT ? quiet + 1 : quiet);
+      quiet   <= act_arr_valid ? 0 : (quiet < IDLE_LAT ? quiet + 1 : quiet);
       abort_q <= cmd_abort;
-      live_q <= 1'b1;
+      live_q  <= 1'b1;
     end
   end
 

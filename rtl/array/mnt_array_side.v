@@ -25,16 +25,16 @@ module mnt_array_side #(
     output wire exit_next_valid_o,
     output wire exit_next_first_o,
 
-    input wire                   chk_valid_i,
-    input wire                   chk_first_i,
-    input wire                   chk_tile_first_i,
-    input wire                   chk_tile_last_i,
-    input wire                   chk_bank_i,
-    input wire [$clog2(8*N)-1:0] chk_pixel_i,
-    input wire [            1:0] chk_tag_i,
-    input wire                   chk_next_valid_i,
-    input wire                   chk_next_first_i,
-    output wire                  chk_bank_o,
+    input  wire                   chk_valid_i,
+    input  wire                   chk_first_i,
+    input  wire                   chk_tile_first_i,
+    input  wire                   chk_tile_last_i,
+    input  wire                   chk_bank_i,
+    input  wire [$clog2(8*N)-1:0] chk_pixel_i,
+    input  wire [            1:0] chk_tag_i,
+    input  wire                   chk_next_valid_i,
+    input  wire                   chk_next_first_i,
+    output wire                   chk_bank_o,
 
     output wire       end_valid_o,
     output wire       end_bank_o,
@@ -87,7 +87,6 @@ module mnt_array_side #(
   wire [IDX_W-1:0] next_ptr = wr_ptr_q + 1'b1;
   wire [IDX_W-1:0] in_idx = pass_start ? next_ptr : wr_ptr_q;
   wire [REC_W-2:0] in_rec = {in_bank_i, in_tile_first_i, in_tile_last_i, in_tag_i};
-  wire in_first = in_valid_i && in_first_i;
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
   always @(posedge clk_i) begin
@@ -108,7 +107,7 @@ module mnt_array_side #(
 
   assign head_ok_o = head_ok;
 
-  // exit sum taps, the travelling flags stand in where the line fails its parity
+  // exit total taps, the travelling flags stand in where the line fails its parity
   wire exit_ok = line_ok[EXIT] && line_ok[EXIT-1];
 
   assign exit_valid_o = exit_ok ? exp_valid_q[EXIT] : exit_valid_i;
@@ -161,8 +160,8 @@ module mnt_array_side #(
     end else begin
       exp_valid_q <= {exp_valid_q[DELAY-2:0], in_valid_i};
       exp_first_q <= {exp_first_q[DELAY-2:0], in_valid_i && in_first_i};
-      exp_idx_q <= {exp_idx_q[(DELAY-1)*IDX_W-1:0], in_idx};
-      exp_par_q <= {exp_par_q[DELAY-2:0], ^{in_valid_i, in_first, in_idx}};
+      exp_idx_q   <= {exp_idx_q[(DELAY-1)*IDX_W-1:0], in_idx};
+      exp_par_q   <= {exp_par_q[DELAY-2:0], ^{in_valid_i, pass_start, in_idx}};
       if (pass_start) begin
         wr_ptr_q <= next_ptr;
         wr_par_q <= ^next_ptr;
