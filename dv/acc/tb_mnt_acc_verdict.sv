@@ -4,6 +4,11 @@ module tb_mnt_acc_verdict;
 
   localparam int LANES = 4;
   localparam int PIXELS = 4;
+  localparam int RULE_LANES = LANES;
+  localparam int RULE_PIXELS = PIXELS;
+
+  `include "acc_verdict_rule.svh"
+
   localparam int PIX_W = 2;
   localparam int LANE_W = 2;
   localparam int TIMEOUT = 200;
@@ -39,8 +44,10 @@ module tb_mnt_acc_verdict;
   logic ref_valid = 1'b0;
   logic ref_bank = 1'b0;
   wire ref_ready;
+  wire row_start;
   logic row_valid = 1'b0;
-  logic [LANES*32-1:0] row_syn = '0;
+  logic row_last = 1'b0;
+  logic [31:0] row_syn = '0;
   logic row_diff_valid = 1'b0;
   logic row_diff = 1'b0;
   logic arr_fault_valid = 1'b0;
@@ -61,6 +68,8 @@ module tb_mnt_acc_verdict;
   wire [LANE_W-1:0] vrd_lane;
   wire [PIX_W-1:0] vrd_pixel;
   wire [31:0] vrd_syndrome;
+  wire vrd_held;
+  wire vrd_repair;
   wire busy;
 
   mnt_acc_vrd #(
@@ -82,7 +91,9 @@ module tb_mnt_acc_verdict;
       .ref_valid_i      (ref_valid),
       .ref_bank_i       (ref_bank),
       .ref_ready_o      (ref_ready),
+      .row_start_o      (row_start),
       .row_valid_i      (row_valid),
+      .row_last_i       (row_last),
       .row_syn_i        (row_syn),
       .row_diff_valid_i (row_diff_valid),
       .row_diff_i       (row_diff),
@@ -104,6 +115,8 @@ module tb_mnt_acc_verdict;
       .vrd_lane_o       (vrd_lane),
       .vrd_pixel_o      (vrd_pixel),
       .vrd_syndrome_o   (vrd_syndrome),
+      .vrd_held_o       (vrd_held),
+      .vrd_repair_o     (vrd_repair),
       .busy_o           (busy)
   );
 
@@ -111,13 +124,14 @@ module tb_mnt_acc_verdict;
   typedef struct {
     int bank;
     int pixels;
-    bit [31:0] rows[LANES];
-    bit [31:0] cols[PIXELS];
+    logic [31:0] rows[LANES];
+    logic [31:0] cols[PIXELS];
     int col_diff_pixel;
     bit row_diff;
     bit [3:0] arr_src;
     bit wgt_flag;
     int flag_cycle;
+    int late_wait;
   } tile_t;
 
   typedef struct {
@@ -137,44 +151,13 @@ module tb_mnt_acc_verdict;
     $error("%s", text);
   endfunction
 
-  // reference model of the verdict rules
   function automatic verdict_t model(tile_t tile);
-    verdict_t result;
-    int rows_nonzero[$];
-    int cols_nonzero[$];
-    bit [3:0] sources;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (tile.rows[lane] != 0) rows_nonzero.push_back(lane);
-    end
-    for (int pixel = 0; pixel < tile.pixels; pixel++) begin
-      if (tile.cols[pixel] != 0) cols_nonzero.push_back(pixel);
-    end
-    sources = tile.arr_src;
+    rule_verdict_t rule;
+    bit [3:0] sources = tile.arr_src;
     if (tile.wgt_flag) sources[CHK_SRC_WEIGHT] = 1'b1;
     if (tile.col_diff_pixel >= 0 || tile.row_diff) sources[CHK_SRC_COPIES] = 1'b1;
-    result.kind  = VRD_UNCORR;
-    result.lane  = (rows_nonzero.size() > 0) ? rows_nonzero[0] : 0;
-    result.pixel = (cols_nonzero.size() > 0) ? cols_nonzero[0] : 0;
-    if (cols_nonzero.size() > 0) result.syndrome = tile.cols[cols_nonzero[0]];
-    else if (rows_nonzero.size() > 0) result.syndrome = tile.rows[rows_nonzero[0]];
-    else result.syndrome = 0;
-    if (sources != 0) begin
-      result.kind = VRD_CHECKER;
-      result.lane = 0;
-      result.pixel = 0;
-      result.syndrome = 32'(sources);
-    end else if (rows_nonzero.size() == 0 && cols_nonzero.size() == 0) begin
-      result.kind = VRD_CLEAN;
-    end else if (rows_nonzero.size() == 1 && cols_nonzero.size() == 1) begin
-      if (tile.rows[rows_nonzero[0]] == tile.cols[cols_nonzero[0]]) result.kind = VRD_CORRECTED;
-    end else if (rows_nonzero.size() == 1 && cols_nonzero.size() == 0) begin
-      result.kind  = VRD_ROW_CHECK;
-      result.pixel = 0;
-    end else if (rows_nonzero.size() == 0 && cols_nonzero.size() == 1) begin
-      result.kind = VRD_COL_CHECK;
-      result.lane = 0;
-    end
-    return result;
+    rule = verdict_rule(tile.rows, tile.cols, tile.pixels, sources);
+    return '{kind: int'(rule.kind), lane: rule.lane, pixel: rule.pixel, syndrome: rule.syndrome};
   endfunction
 
   function automatic bit [31:0] pick();
@@ -192,6 +175,7 @@ module tb_mnt_acc_verdict;
     tile.arr_src = '0;
     tile.wgt_flag = 1'b0;
     tile.flag_cycle = 0;
+    tile.late_wait = -1;
     shared = (scheme < VALUES) ? VALUE_SET[scheme] : pick();
     for (int lane = 0; lane < LANES; lane++) begin
       bit [31:0] value;
@@ -227,14 +211,15 @@ module tb_mnt_acc_verdict;
     col_diff_valid = 1'b0;
     col_diff = 1'b0;
     row_valid = 1'b0;
+    row_last = 1'b0;
     row_diff_valid = 1'b0;
     arr_fault_valid = 1'b0;
     wgt_fault_valid = 1'b0;
     fix_done = 1'b0;
   endtask
 
-  task automatic drive_flags(tile_t tile, int cycle);
-    if (cycle == tile.flag_cycle) begin
+  task automatic drive_flags(tile_t tile, int cycle, bit late = 1'b0);
+    if (late || (cycle == tile.flag_cycle && tile.late_wait < 0)) begin
       if (tile.arr_src != 0) begin
         arr_fault_valid = 1'b1;
         arr_fault_bank  = tile.bank[0];
@@ -278,34 +263,50 @@ module tb_mnt_acc_verdict;
   // row reference, rows, correction and verdict of the tile
   task automatic evaluate(tile_t tile, bit overlap, tile_t next, output bit next_streamed);
     verdict_t expected = model(tile);
+    verdict_t decided = expected;
     int waited;
     next_streamed = 1'b0;
+    if (tile.late_wait >= 0) begin
+      tile_t early = tile;
+      early.arr_src  = '0;
+      early.wgt_flag = 1'b0;
+      decided = model(early);
+    end
 
     step();
     ref_valid = 1'b1;
     ref_bank  = tile.bank[0];
     #1;
     waited = 0;
-    while (!ref_ready) begin
+    while (!row_start) begin
       step();
       #1;
       if (++waited > TIMEOUT) begin
-        fail("row reference never taken");
+        fail("row reference never read");
         ref_valid = 1'b0;
         return;
       end
     end
+
+    // one lane per cycle, the reference is taken with the last
+    for (int lane = 0; lane < LANES; lane++) begin
+      step();
+      row_valid = 1'b1;
+      row_last  = (lane == LANES - 1);
+      row_syn   = tile.rows[lane];
+      #1;
+      if (row_start) fail("second read of the reference");
+      if (ref_ready != row_last) fail($sformatf("reference ready %0d with lane %0d", ref_ready, lane));
+    end
     step();
     ref_valid = 1'b0;
-    row_valid = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) row_syn[lane*32+:32] = tile.rows[lane];
-    repeat ($urandom_range(1, 4)) step();
+    repeat ($urandom_range(0, 3)) step();
     row_diff_valid = 1'b1;
     row_diff = tile.row_diff;
 
     // a correction comes first and holds the verdict back
     waited = 0;
-    while (!fix_valid && !vrd_valid) begin
+    while (!fix_valid && !vrd_held) begin
       step();
       #1;
       if (++waited > TIMEOUT) begin
@@ -314,10 +315,10 @@ module tb_mnt_acc_verdict;
       end
     end
     if (fix_valid) begin
-      if (expected.kind != VRD_CORRECTED)
-        fail($sformatf("correction for a kind %0d tile", expected.kind));
-      if (fix_bank != tile.bank[0] || fix_lane != LANE_W'(expected.lane) ||
-          fix_pixel != PIX_W'(expected.pixel) || fix_value != expected.syndrome) begin
+      if (decided.kind != VRD_CORRECTED)
+        fail($sformatf("correction for a kind %0d tile", decided.kind));
+      if (fix_bank != tile.bank[0] || fix_lane != LANE_W'(decided.lane) ||
+          fix_pixel != PIX_W'(decided.pixel) || fix_value != decided.syndrome) begin
         fail($sformatf(
              "correction bank %0d lane %0d pixel %0d value %h, expected %0d %0d %0d %h",
              fix_bank,
@@ -325,9 +326,9 @@ module tb_mnt_acc_verdict;
              fix_pixel,
              fix_value,
              tile.bank,
-             expected.lane,
-             expected.pixel,
-             expected.syndrome
+             decided.lane,
+             decided.pixel,
+             decided.syndrome
              ));
       end
       repeat ($urandom_range(
@@ -335,7 +336,7 @@ module tb_mnt_acc_verdict;
       )) begin
         step();
         #1;
-        if (vrd_valid) fail("verdict before the correction was written");
+        if (vrd_held) fail("verdict before the correction was written");
         if (!fix_valid) fail("correction request dropped");
       end
       step();
@@ -343,8 +344,8 @@ module tb_mnt_acc_verdict;
       step();
       #1;
       if (fix_valid) fail("correction request held after done");
-      if (!vrd_valid) fail("no verdict after the correction");
-    end else if (expected.kind == VRD_CORRECTED) begin
+      if (!vrd_held) fail("no verdict after the correction");
+    end else if (decided.kind == VRD_CORRECTED) begin
       fail("verdict without correction");
     end
 
@@ -363,14 +364,17 @@ module tb_mnt_acc_verdict;
       end
       ref_valid = 1'b0;
       #1;
-      if (!vrd_valid) fail("verdict dropped while the next tile streamed");
+      if (!vrd_held) fail("verdict dropped while the next tile streamed");
     end
 
+    // a late flag comes while the verdict waits, or in the cycle of the take
     waited = 0;
     forever begin
-      vrd_ready = ($urandom_range(0, 2) != 0);
+      vrd_ready = (waited >= tile.late_wait) && ($urandom_range(0, 2) != 0);
+      if (waited == tile.late_wait) drive_flags(tile, 0, 1'b1);
       #1;
-      if (vrd_valid && vrd_ready) break;
+      if (vrd_valid != (vrd_held && vrd_ready)) fail("verdict presented without ready");
+      if (vrd_valid) break;
       step();
       if (++waited > TIMEOUT) begin
         fail("verdict never taken");
@@ -397,7 +401,7 @@ module tb_mnt_acc_verdict;
     step();
     vrd_ready = 1'b0;
     #1;
-    if (vrd_valid) fail("verdict held after the take");
+    if (vrd_held) fail("verdict held after the take");
   endtask
 
   task automatic finish_case(string name);
@@ -460,7 +464,7 @@ module tb_mnt_acc_verdict;
     end
 
     // copy mismatches and checker flags on every pattern
-    for (int variant = 0; variant < 5; variant++) begin
+    for (int variant = 0; variant < 6; variant++) begin
       for (int row_mask = 0; row_mask < (1 << LANES); row_mask++) begin
         for (int col_mask = 0; col_mask < (1 << PIXELS); col_mask++) begin
           tile = make_tile(0, PIXELS, row_mask, col_mask, $urandom_range(0, VALUES + 4));
@@ -470,6 +474,11 @@ module tb_mnt_acc_verdict;
             1: tile.row_diff = 1'b1;
             2: tile.arr_src = 4'($urandom_range(1, 15));
             3: tile.wgt_flag = 1'b1;
+            5: begin
+              tile.arr_src = 4'($urandom_range(0, 15));
+              tile.wgt_flag = (tile.arr_src == 0) || ($urandom_range(0, 1) == 1);
+              tile.late_wait = $urandom_range(0, 3);
+            end
             default: begin
               tile.arr_src = 4'($urandom_range(0, 15));
               tile.wgt_flag = $urandom_range(0, 1);
@@ -528,23 +537,25 @@ module tb_mnt_acc_verdict;
         ref_valid = 1'b1;
         ref_bank  = tile.bank[0];
         #1;
-        if (!ref_ready) fail("reference refused after the columns");
-        step();
-        ref_valid = 1'b0;
-        row_valid = 1'b1;
-        repeat ($urandom_range(0, 8)) step();
+        if (!row_start) fail("reference not read after the columns");
+        for (int lane = $urandom_range(0, LANES - 1); lane > 0; lane--) begin
+          step();
+          row_valid = 1'b1;
+          row_syn   = tile.rows[lane];
+        end
       end
       step();
       clear = 1'b1;
       repeat ($urandom_range(1, 3)) step();
       clear = 1'b0;
+      ref_valid = 1'b0;
       step();
       #1;
-      if (vrd_valid || fix_valid || busy) fail("work left after clear");
+      if (vrd_held || fix_valid || busy) fail("work left after clear");
       ref_valid = 1'b1;
       ref_bank  = tile.bank[0];
       #1;
-      if (ref_ready) fail("reference taken for a cleared tile");
+      if (row_start || ref_ready) fail("reference read for a cleared tile");
       step();
       ref_valid = 1'b0;
       again = tile;

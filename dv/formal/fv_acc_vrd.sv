@@ -25,6 +25,9 @@ module fv_acc_vrd #(
 
   localparam int PIX_W = $clog2(8 * N);
   localparam int LANE_W = $clog2(N);
+  localparam int GROUP = (N >= 8) ? N / 8 : 1;
+  localparam int ROUNDS = N / GROUP;
+  localparam int ROUND_W = $clog2(ROUNDS);
   localparam int LAST_PIX = 8 * N - 1;
   localparam int LATENCY_MAX = 6;
 
@@ -36,6 +39,7 @@ module fv_acc_vrd #(
   localparam logic [2:0] CHECKER = 3'd5;
 
   logic ref_ready;
+  logic row_start;
   logic fix_valid;
   logic fix_bank;
   logic [LANE_W-1:0] fix_lane;
@@ -47,6 +51,8 @@ module fv_acc_vrd #(
   logic [LANE_W-1:0] vrd_lane;
   logic [PIX_W-1:0] vrd_pixel;
   logic [31:0] vrd_syndrome;
+  logic vrd_held;
+  logic vrd_repair;
   logic busy;
 
   // the stream inputs the harness shapes
@@ -54,7 +60,10 @@ module fv_acc_vrd #(
   logic [PIX_W-1:0] col_pixel;
   logic col_diff_valid_q;
   logic col_diff_bank_q;
-  logic row_valid;
+  logic read_q;
+  logic [ROUND_W-1:0] round_q;
+  logic row_last;
+  logic [GROUP*32-1:0] row_group;
   logic [N*32-1:0] row_syn_q;
 
   mnt_acc_vrd #(
@@ -76,8 +85,10 @@ module fv_acc_vrd #(
       .ref_valid_i      (ref_valid_i),
       .ref_bank_i       (ref_bank_i),
       .ref_ready_o      (ref_ready),
-      .row_valid_i      (row_valid),
-      .row_syn_i        (row_syn_q),
+      .row_start_o      (row_start),
+      .row_valid_i      (read_q),
+      .row_last_i       (row_last),
+      .row_syn_i        (row_group),
       .row_diff_valid_i (row_diff_valid_i),
       .row_diff_i       (row_diff_i),
       .arr_fault_valid_i(arr_fault_valid_i),
@@ -98,6 +109,8 @@ module fv_acc_vrd #(
       .vrd_lane_o       (vrd_lane),
       .vrd_pixel_o      (vrd_pixel),
       .vrd_syndrome_o   (vrd_syndrome),
+      .vrd_held_o       (vrd_held),
+      .vrd_repair_o     (vrd_repair),
       .busy_o           (busy)
   );
 
@@ -129,12 +142,17 @@ module fv_acc_vrd #(
   logic row_diff_seen_q;
   logic row_differ_q;
   logic fix_seen_q;
-  logic [1:0] ref_delay_q;
   logic [2:0] wait_q;
 
   wire [1:0] take_bank = {vrd_take && vrd_bank, vrd_take && !vrd_bank};
-  wire [3:0] arr_flags = arr_fault_src_i;
   wire [3:0] wgt_flags = 4'b0010;
+  logic [3:0] flag_set[2];
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      flag_set[b] = ((arr_fault_valid_i && arr_fault_bank_i == b) ? arr_fault_src_i : 4'd0) |
+          ((wgt_fault_valid_i && wgt_fault_bank_i == b) ? wgt_flags : 4'd0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,7 +166,8 @@ module fv_acc_vrd #(
       row_diff_seen_q <= 1'b0;
       row_differ_q <= 1'b0;
       fix_seen_q <= 1'b0;
-      ref_delay_q <= '0;
+      read_q <= 1'b0;
+      round_q <= '0;
       wait_q <= '0;
       for (int b = 0; b < 2; b++) begin
         next_pixel_q[b] <= '0;
@@ -160,7 +179,6 @@ module fv_acc_vrd #(
     end else begin
       col_diff_valid_q <= col_valid_i;
       col_diff_bank_q <= col_bank_i;
-      ref_delay_q <= {ref_delay_q[0], ref_take && !clear_i};
       if (clear_i) begin
         stream_q <= '0;
         closed_q <= '0;
@@ -168,7 +186,8 @@ module fv_acc_vrd #(
         eval_q <= 1'b0;
         row_diff_seen_q <= 1'b0;
         fix_seen_q <= 1'b0;
-        ref_delay_q <= '0;
+        read_q <= 1'b0;
+        round_q <= '0;
         wait_q <= '0;
         for (int b = 0; b < 2; b++) begin
           col_count_q[b] <= '0;
@@ -202,34 +221,39 @@ module fv_acc_vrd #(
             end
           end
           if (col_diff_valid_q && col_diff_bank_q == b && col_diff_i) col_differ_q[b] <= 1'b1;
-          flags_q[b] <= (take_bank[b] ? 4'd0 : flags_q[b]) |
-              ((arr_fault_valid_i && arr_fault_bank_i == b) ? arr_flags : 4'd0) |
-              ((wgt_fault_valid_i && wgt_fault_bank_i == b) ? wgt_flags : 4'd0);
+          flags_q[b] <= take_bank[b] ? 4'd0 : (flags_q[b] | flag_set[b]);
         end
-        if (ref_take) begin
+        if (row_start) begin
           eval_q <= 1'b1;
           eval_bank_q <= ref_bank_i;
           row_diff_seen_q <= 1'b0;
           row_differ_q <= 1'b0;
           fix_seen_q <= 1'b0;
-        end else if (vrd_take) begin
-          eval_q <= 1'b0;
+          read_q <= 1'b1;
+          round_q <= '0;
+        end else begin
+          if (vrd_take) eval_q <= 1'b0;
+          if (read_q) begin
+            read_q <= !row_last;
+            round_q <= round_q + 1'b1;
+          end
         end
         if (row_diff_valid_i) begin
           row_diff_seen_q <= 1'b1;
           row_differ_q <= row_diff_i;
         end
         if (fix_valid && fix_done_i) fix_seen_q <= 1'b1;
-        if (eval_q && row_diff_seen_q && !vrd_valid && !fix_valid) wait_q <= wait_q + 1'b1;
+        if (eval_q && !read_q && row_diff_seen_q && !vrd_held && !fix_valid) wait_q <= wait_q + 1'b1;
         else wait_q <= '0;
       end
     end
   end
 
-  // row syndromes change only while the reference is combined, then stay until the verdict
-  assign row_valid = ref_delay_q[1];
+  // row syndromes of the tile, one group of lanes a cycle from the cycle after the start
+  assign row_last = read_q && round_q == ROUND_W'(ROUNDS - 1);
+  assign row_group = row_syn_q[round_q*GROUP*32+:GROUP*32];
   always_ff @(posedge clk_i) begin
-    if (init_q || ref_take || ref_delay_q[0]) row_syn_q <= row_syn_next_i;
+    if (init_q || row_start) row_syn_q <= row_syn_next_i;
   end
 
   // input rules
@@ -238,17 +262,10 @@ module fv_acc_vrd #(
       assume (!closed_q[col_bank_i] && !(eval_q && eval_bank_q == col_bank_i));
       if (col_pixel == PIX_W'(LAST_PIX)) assume (col_last_i);
     end
-    if (ref_valid_i) assume (!(eval_q && eval_bank_q == ref_bank_i));
-    if (row_diff_valid_i) assume (eval_q && !row_diff_seen_q && !ref_take);
-    if (arr_fault_valid_i) begin
-      assume (arr_fault_src_i[1:0] == 2'b00 && arr_fault_src_i != 4'd0);
-      assume (!(eval_q && eval_bank_q == arr_fault_bank_i));
-      assume (!(ref_take && ref_bank_i == arr_fault_bank_i));
-    end
-    if (wgt_fault_valid_i) begin
-      assume (!(eval_q && eval_bank_q == wgt_fault_bank_i));
-      assume (!(ref_take && ref_bank_i == wgt_fault_bank_i));
-    end
+    if (ref_valid_i) assume (!(eval_q && eval_bank_q == ref_bank_i) || read_q);
+    if (row_diff_valid_i) assume (eval_q && !row_diff_seen_q && !row_start);
+    // checker faults may come in any cycle
+    if (arr_fault_valid_i) assume (arr_fault_src_i[1:0] == 2'b00 && arr_fault_src_i != 4'd0);
     if (fix_done_i) assume (fix_valid);
   end
 
@@ -267,73 +284,91 @@ module fv_acc_vrd #(
     if (!init_q && !clear_q && ref_valid_q && !ref_hs_q) assume (ref_valid_i && ref_bank_i == ref_bank_q);
   end
 
-  // verdict rules of the interface specification
-  logic [1:0] row_count;
-  logic [LANE_W-1:0] row_low;
-  logic [31:0] row_value;
-  always_comb begin
-    row_count = 2'd0;
-    row_low = '0;
-    row_value = '0;
+  // verdict rules of the interface specification, over the lanes below a limit
+  function automatic logic [LANE_W+33:0] row_scan(logic [N*32-1:0] rows, int limit);
+    logic [1:0] count;
+    logic [LANE_W-1:0] low;
+    logic [31:0] value;
+    count = 2'd0;
+    low = '0;
+    value = '0;
     for (int lane = N - 1; lane >= 0; lane--) begin
-      if (row_syn_q[lane*32+:32] != 0) begin
-        row_low = LANE_W'(lane);
-        row_value = row_syn_q[lane*32+:32];
+      if (lane < limit && rows[lane*32+:32] != 0) begin
+        low = LANE_W'(lane);
+        value = rows[lane*32+:32];
       end
     end
     for (int lane = 0; lane < N; lane++) begin
-      if (row_syn_q[lane*32+:32] != 0) row_count = (row_count == 0) ? 2'd1 : 2'd2;
+      if (lane < limit && rows[lane*32+:32] != 0) count = (count == 0) ? 2'd1 : 2'd2;
     end
-  end
+    return {count, low, value};
+  endfunction
+
+  logic [1:0] row_count;
+  logic [LANE_W-1:0] row_low;
+  logic [31:0] row_value;
+  logic [1:0] part_count;
+  logic [LANE_W-1:0] part_low;
+  logic [31:0] part_value;
+  assign {row_count, row_low, row_value} = row_scan(row_syn_q, N);
+  assign {part_count, part_low, part_value} = row_scan(row_syn_q, read_q ? int'(round_q) * GROUP : N);
 
   wire [1:0] col_count = col_count_q[eval_bank_q];
   wire [PIX_W-1:0] col_low = col_low_q[eval_bank_q];
   wire [31:0] col_value = col_value_q[eval_bank_q];
-  wire [3:0] sources = flags_q[eval_bank_q] | {3'b000, col_differ_q[eval_bank_q] || row_differ_q};
+  wire copies = col_differ_q[eval_bank_q] || row_differ_q;
 
-  logic [2:0] exp_kind;
-  logic [LANE_W-1:0] exp_lane;
-  logic [PIX_W-1:0] exp_pixel;
-  logic [31:0] exp_syndrome;
+  // the verdict as decided on the syndromes alone, and as presented with every flag up to the take
+  logic [2:0] data_kind;
+  logic [LANE_W-1:0] data_lane;
+  logic [PIX_W-1:0] data_pixel;
+  logic [31:0] data_syndrome;
   always_comb begin
-    if (sources != 0) begin
-      exp_kind = CHECKER;
-      exp_lane = '0;
-      exp_pixel = '0;
-      exp_syndrome = 32'(sources);
+    if (copies) begin
+      data_kind = CHECKER;
+      data_lane = '0;
+      data_pixel = '0;
+      data_syndrome = 32'd1;
     end else if (row_count == 0 && col_count == 0) begin
-      exp_kind = CLEAN;
-      exp_lane = '0;
-      exp_pixel = '0;
-      exp_syndrome = '0;
+      data_kind = CLEAN;
+      data_lane = '0;
+      data_pixel = '0;
+      data_syndrome = '0;
     end else if (row_count == 1 && col_count == 1 && row_value == col_value) begin
-      exp_kind = CORRECTED;
-      exp_lane = row_low;
-      exp_pixel = col_low;
-      exp_syndrome = col_value;
+      data_kind = CORRECTED;
+      data_lane = row_low;
+      data_pixel = col_low;
+      data_syndrome = col_value;
     end else if (row_count == 1 && col_count == 0) begin
-      exp_kind = ROW_CHECK;
-      exp_lane = row_low;
-      exp_pixel = '0;
-      exp_syndrome = row_value;
+      data_kind = ROW_CHECK;
+      data_lane = row_low;
+      data_pixel = '0;
+      data_syndrome = row_value;
     end else if (row_count == 0 && col_count == 1) begin
-      exp_kind = COL_CHECK;
-      exp_lane = '0;
-      exp_pixel = col_low;
-      exp_syndrome = col_value;
+      data_kind = COL_CHECK;
+      data_lane = '0;
+      data_pixel = col_low;
+      data_syndrome = col_value;
     end else begin
-      exp_kind = UNCORR;
-      exp_lane = row_low;
-      exp_pixel = col_low;
-      exp_syndrome = (col_count != 0) ? col_value : row_value;
+      data_kind = UNCORR;
+      data_lane = row_low;
+      data_pixel = col_low;
+      data_syndrome = (col_count != 0) ? col_value : row_value;
     end
   end
 
+  wire [3:0] sources = flags_q[eval_bank_q] | flag_set[eval_bank_q] | {3'b000, copies};
+  wire [2:0] exp_kind = (sources != 0) ? CHECKER : data_kind;
+  wire [LANE_W-1:0] exp_lane = (sources != 0) ? '0 : data_lane;
+  wire [PIX_W-1:0] exp_pixel = (sources != 0) ? '0 : data_pixel;
+  wire [31:0] exp_syndrome = (sources != 0) ? 32'(sources) : data_syndrome;
+
   always_comb begin
     if (!init_q) begin
-      // the verdict of the tile under evaluation, by the rules
+      // the verdict of the tile under evaluation, by the rules, goes out only when taken
       if (vrd_valid) begin
-        verdict_tile: assert (eval_q && row_diff_seen_q && vrd_bank == eval_bank_q);
+        verdict_tile: assert (eval_q && row_diff_seen_q && !read_q && vrd_bank == eval_bank_q &&
+                              vrd_held && vrd_ready_i);
         verdict_kind: assert (vrd_kind == exp_kind);
         verdict_fields: assert (vrd_lane == exp_lane && vrd_pixel == exp_pixel &&
                                 vrd_syndrome == exp_syndrome);
@@ -342,13 +377,14 @@ module fv_acc_vrd #(
 
       // a single error is corrected in place before the verdict
       if (fix_valid) begin
-        fix_request: assert (eval_q && exp_kind == CORRECTED && fix_bank == eval_bank_q &&
-                             fix_lane == exp_lane && fix_pixel == exp_pixel &&
-                             fix_value == exp_syndrome && !fix_seen_q);
+        fix_request: assert (eval_q && data_kind == CORRECTED && fix_bank == eval_bank_q &&
+                             fix_lane == data_lane && fix_pixel == data_pixel &&
+                             fix_value == data_syndrome && !fix_seen_q);
       end
 
-      // one reference at a time, and the verdict follows the row compare within LATENCY_MAX cycles
-      ref_single: assert (!(ref_ready && eval_q));
+      // one reference at a time, held until the last group is read, and the verdict follows the
+      // row compare within LATENCY_MAX cycles
+      ref_single: assert (!(row_start && eval_q) && (!ref_ready || row_last));
       verdict_soon: assert (wait_q <= LATENCY_MAX);
     end
   end
@@ -358,19 +394,24 @@ module fv_acc_vrd #(
   always_comb begin
     if (!init_q) begin
       helper_eval: assert (dut.eval_busy_q == eval_q && (!eval_q || dut.eval_bank_q == eval_bank_q));
-      helper_row: assert (!dut.row_valid_s4 || (eval_q && dut.row_count_s4 == row_count &&
-                          dut.row_lane_s4 == row_low && dut.row_value_s4 == row_value));
+      helper_read: assert (dut.read_q == read_q && (!read_q || (eval_q && dut.scan_round_q == round_q)));
+      helper_row: assert (!(read_q || dut.row_done_q) || (dut.row_count_q == part_count &&
+                          dut.row_lane_q == part_low && dut.row_value_q == part_value));
+      helper_row_done: assert (!dut.row_done_q || (eval_q && !read_q && !vrd_held && !fix_valid));
       helper_row_seen: assert (!dut.row_diff_seen_q || (row_diff_seen_q && dut.row_diff_q == row_differ_q));
-      helper_pipe: assert (!(ref_delay_q != 0 || dut.row_valid_s1 || dut.row_valid_s2 ||
-                             dut.row_valid_s3) || (eval_q && !vrd_valid && !fix_valid &&
-                             !dut.row_valid_s4));
-      helper_alive: assert (!eval_q || (closed_q[eval_bank_q] && (ref_delay_q != 0 ||
-                            dut.row_valid_s1 || dut.row_valid_s2 || dut.row_valid_s3 ||
-                            dut.row_valid_s4 || vrd_valid || fix_valid)));
-      helper_fix: assert (!fix_seen_q || !eval_q || (vrd_valid && !fix_valid && vrd_kind == CORRECTED));
-      helper_fix_kind: assert (!fix_valid || (vrd_kind == CORRECTED && !vrd_valid));
-      helper_results: assert (!(vrd_valid || fix_valid) || (!dut.row_valid_s4 && eval_q &&
-                              row_diff_seen_q));
+      helper_alive: assert (!eval_q || (closed_q[eval_bank_q] && (read_q || dut.row_done_q || vrd_held ||
+                            fix_valid)));
+      helper_fix: assert (!fix_seen_q || !eval_q || (vrd_held && !fix_valid && dut.vrd_kind_q == CORRECTED));
+      helper_fixed: assert (!(vrd_held && dut.vrd_kind_q == CORRECTED) || fix_seen_q);
+      helper_fix_kind: assert (!fix_valid || (dut.vrd_kind_q == CORRECTED && !vrd_held));
+      helper_results: assert (!(vrd_held || fix_valid) || (!dut.row_done_q && !read_q && eval_q &&
+                              row_diff_seen_q && dut.vrd_bank_q == eval_bank_q && dut.copies_q == copies &&
+                              (dut.vrd_kind_q == CHECKER ? (flags_q[eval_bank_q] != 0 || copies) :
+                              (dut.vrd_kind_q == data_kind && dut.vrd_lane_q == data_lane &&
+                              dut.vrd_pixel_q == data_pixel && dut.vrd_syndrome_q == data_syndrome))));
+      helper_seen: assert (!(eval_q && !vrd_held && !fix_valid) || dut.row_diff_seen_q == row_diff_seen_q);
+      helper_wait: assert (wait_q <= 3'd1);
+      helper_idle: assert (eval_q || !(vrd_held || fix_valid || dut.row_done_q || read_q));
     end
   end
 
@@ -382,6 +423,7 @@ module fv_acc_vrd #(
         helper_col_low: assert (!(stream_q[b] || closed_q[b]) ||
                                 (dut.col_pixel_q[b] == col_low_q[b] && dut.col_value_q[b] == col_value_q[b]));
         helper_stream: assert (!(stream_q[b] && closed_q[b]));
+        helper_closed: assert (!(eval_q && eval_bank_q == b) || closed_q[b]);
       end
     end
   end

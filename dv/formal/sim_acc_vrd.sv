@@ -1,5 +1,7 @@
 module sim_acc_vrd;
 
+  `include "mnt_regs.vh"
+
   localparam int N = 8;
   localparam int TILES = 3000;
   localparam int PIX = 8 * N;
@@ -7,13 +9,11 @@ module sim_acc_vrd;
   localparam int LANE_W = $clog2(N);
   localparam int LATENCY_MAX = 6;
   localparam int PROPS = 8;
+  localparam int RULE_LANES = N;
+  localparam int RULE_PIXELS = PIX;
 
-  localparam logic [2:0] CLEAN = 3'd0;
-  localparam logic [2:0] CORRECTED = 3'd1;
-  localparam logic [2:0] ROW_CHECK = 3'd2;
-  localparam logic [2:0] COL_CHECK = 3'd3;
-  localparam logic [2:0] UNCORR = 3'd4;
-  localparam logic [2:0] CHECKER = 3'd5;
+  `include "acc_verdict_rule.svh"
+
 
   typedef struct {
     int pixels;
@@ -34,7 +34,7 @@ module sim_acc_vrd;
   int fails[PROPS];
   int hits[PROPS];
   string names[PROPS] = '{"verdict_kind", "verdict_fields", "verdict_bank", "fix_request",
-                          "verdict_fixed", "ref_single", "verdict_soon", "verdict_hold"};
+                          "verdict_fixed", "ref_single", "verdict_soon", "verdict_take"};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -52,8 +52,10 @@ module sim_acc_vrd;
   logic ref_valid = 1'b0;
   logic ref_bank = 1'b0;
   logic ref_ready;
+  logic row_start;
   logic row_valid = 1'b0;
-  logic [N*32-1:0] row_syn = '0;
+  logic row_last = 1'b0;
+  logic [31:0] row_syn = '0;
   logic row_diff_valid = 1'b0;
   logic row_diff = 1'b0;
   logic arr_fault_valid = 1'b0;
@@ -74,6 +76,8 @@ module sim_acc_vrd;
   logic [LANE_W-1:0] vrd_lane;
   logic [PIX_W-1:0] vrd_pixel;
   logic [31:0] vrd_syndrome;
+  logic vrd_held;
+  logic vrd_repair;
   logic busy;
 
   mnt_acc_vrd #(
@@ -95,7 +99,9 @@ module sim_acc_vrd;
       .ref_valid_i      (ref_valid),
       .ref_bank_i       (ref_bank),
       .ref_ready_o      (ref_ready),
+      .row_start_o      (row_start),
       .row_valid_i      (row_valid),
+      .row_last_i       (row_last),
       .row_syn_i        (row_syn),
       .row_diff_valid_i (row_diff_valid),
       .row_diff_i       (row_diff),
@@ -117,32 +123,17 @@ module sim_acc_vrd;
       .vrd_lane_o       (vrd_lane),
       .vrd_pixel_o      (vrd_pixel),
       .vrd_syndrome_o   (vrd_syndrome),
+      .vrd_held_o       (vrd_held),
+      .vrd_repair_o     (vrd_repair),
       .busy_o           (busy)
   );
 
-  // verdict rules of the interface specification
   function automatic verdict_t rule(tile_t tile);
-    int row_count = 0;
-    int col_count = 0;
-    int row_low = 0;
-    int col_low = 0;
+    rule_verdict_t result;
     logic [3:0] sources = tile.flags | {3'b000, tile.col_differ || tile.row_differ};
-    verdict_t result;
-    for (int lane = N - 1; lane >= 0; lane--) if (tile.row[lane] != 0) row_low = lane;
-    for (int lane = 0; lane < N; lane++) if (tile.row[lane] != 0) row_count++;
-    for (int pixel = tile.pixels - 1; pixel >= 0; pixel--) if (tile.col[pixel] != 0) col_low = pixel;
-    for (int pixel = 0; pixel < tile.pixels; pixel++) if (tile.col[pixel] != 0) col_count++;
-    result = '{kind: UNCORR, lane: LANE_W'(row_low), pixel: PIX_W'(col_low),
-                         syndrome: (col_count != 0) ? tile.col[col_low] : tile.row[row_low]};
-    if (sources != 0) return '{kind: CHECKER, lane: 0, pixel: 0, syndrome: 32'(sources)};
-    if (row_count == 0 && col_count == 0) return '{kind: CLEAN, lane: 0, pixel: 0, syndrome: 0};
-    if (row_count == 1 && col_count == 1 && tile.row[row_low] == tile.col[col_low])
-      return '{kind: CORRECTED, lane: LANE_W'(row_low), pixel: PIX_W'(col_low), syndrome: tile.col[col_low]};
-    if (row_count == 1 && col_count == 0)
-      return '{kind: ROW_CHECK, lane: LANE_W'(row_low), pixel: 0, syndrome: tile.row[row_low]};
-    if (row_count == 0 && col_count == 1)
-      return '{kind: COL_CHECK, lane: 0, pixel: PIX_W'(col_low), syndrome: tile.col[col_low]};
-    return result;
+    result = verdict_rule(tile.row, tile.col, tile.pixels, sources);
+    return '{kind: result.kind, lane: LANE_W'(result.lane), pixel: PIX_W'(result.pixel),
+             syndrome: result.syndrome};
   endfunction
 
   // syndrome patterns: clean, one error seen both ways, one way only, several, checker faults
@@ -200,7 +191,6 @@ module sim_acc_vrd;
   int evaluating = -1;
 
   wire vrd_take = vrd_valid && vrd_ready;
-  wire ref_take = ref_valid && ref_ready;
   always_ff @(posedge clk) begin
     if (vrd_take) taken <= taken + 1;
   end
@@ -242,23 +232,26 @@ module sim_acc_vrd;
     end
   endtask
 
-  // row reference of each tile once its column stream has begun, then the row syndromes and
-  // the row copy compare with the timing of the syndrome unit
+  // row reference of each tile once its column stream has begun, then the row syndromes one lane
+  // a cycle and the row copy compare, with the timing of the syndrome unit
   task automatic reference_tiles();
     for (int index = 0; index < TILES; index++) begin
       while (streamed < index || (streamed == index && !col_valid)) @(posedge clk);
       repeat ($urandom_range(0, 3)) @(posedge clk);
       ref_valid <= 1'b1;
       ref_bank <= 1'(index);
-      do @(posedge clk); while (!$sampled(ref_ready));
-      ref_valid <= 1'b0;
+      do @(posedge clk); while (!$sampled(row_start));
       evaluating = index;
       @(posedge clk);
-      for (int lane = 0; lane < N; lane++) row_syn[lane*32+:32] <= tiles[index].row[lane];
-      row_valid <= 1'b1;
-      @(posedge clk);
+      for (int lane = 0; lane < N; lane++) begin
+        row_valid <= 1'b1;
+        row_last <= lane == N - 1;
+        row_syn <= tiles[index].row[lane];
+        @(posedge clk);
+      end
       row_valid <= 1'b0;
-      @(posedge clk);
+      row_last <= 1'b0;
+      ref_valid <= 1'b0;
       row_diff_valid <= 1'b1;
       row_diff <= tiles[index].row_differ;
       @(posedge clk);
@@ -311,9 +304,9 @@ module sim_acc_vrd;
     end
   end
   always_ff @(posedge clk) begin
-    if (ref_take) fix_seen <= 1'b0;
+    if (row_start) fix_seen <= 1'b0;
     else if (fix_valid && fix_done) fix_seen <= 1'b1;
-    since_row <= row_valid ? 0 : since_row + 1;
+    since_row <= (row_valid && row_last) ? 0 : since_row + 1;
   end
 
 
@@ -325,24 +318,24 @@ module sim_acc_vrd;
   verdict_fields: assert property (vrd_valid |-> vrd_lane == want.lane && vrd_pixel == want.pixel &&
                                    vrd_syndrome == want.syndrome) else fails[1]++;
   verdict_bank: assert property (vrd_valid |-> vrd_bank == want_bank) else fails[2]++;
-  fix_request: assert property (fix_valid |-> want.kind == CORRECTED && fix_bank == want_bank &&
+  fix_request: assert property (fix_valid |-> want.kind == VRD_CORRECTED && fix_bank == want_bank &&
                                 fix_lane == want.lane && fix_pixel == want.pixel &&
                                 fix_value == want.syndrome) else fails[3]++;
-  verdict_fixed: assert property ($rose(vrd_valid) && vrd_kind == CORRECTED |-> $past(fix_valid && fix_done))
+  verdict_fixed: assert property ($rose(vrd_held) && vrd_kind == VRD_CORRECTED |-> $past(fix_valid && fix_done))
     else fails[4]++;
-  ref_single: assert property (ref_ready |-> !busy) else fails[5]++;
-  verdict_soon: assert property (row_valid |-> ##[1:LATENCY_MAX] (vrd_valid || fix_valid)) else fails[6]++;
-  verdict_hold: assert property (vrd_valid && !vrd_ready |=> vrd_valid && $stable(vrd_kind) &&
-                                 $stable(vrd_syndrome) && $stable(vrd_bank)) else fails[7]++;
+  ref_single: assert property (row_start |-> !busy && !ref_ready) else fails[5]++;
+  verdict_soon: assert property (row_valid && row_last |-> ##[1:LATENCY_MAX] (vrd_held || fix_valid))
+    else fails[6]++;
+  verdict_take: assert property (vrd_valid |-> vrd_ready && vrd_held) else fails[7]++;
 
-  cover property (vrd_valid && vrd_kind == UNCORR) hits[0]++;
-  cover property (vrd_valid && vrd_kind == COL_CHECK) hits[1]++;
+  cover property (vrd_valid && vrd_kind == VRD_UNCORR) hits[0]++;
+  cover property (vrd_valid && vrd_kind == VRD_COL_CHECK) hits[1]++;
   cover property (vrd_valid && vrd_bank) hits[2]++;
   cover property (fix_valid) hits[3]++;
-  cover property ($rose(vrd_valid) && vrd_kind == CORRECTED) hits[4]++;
-  cover property (ref_ready) hits[5]++;
-  cover property (row_valid) hits[6]++;
-  cover property (vrd_valid && !vrd_ready) hits[7]++;
+  cover property ($rose(vrd_held) && vrd_kind == VRD_CORRECTED) hits[4]++;
+  cover property (row_start) hits[5]++;
+  cover property (row_valid && row_last) hits[6]++;
+  cover property (vrd_valid) hits[7]++;
 
   task automatic report();
     int passed = 0;

@@ -130,7 +130,10 @@ module mnt_tb_inject #(
         `MNT_TOUCH(tb.dut.u_acc.g_lane[k].u_lane.sum_s2)
   end
 
-  // syndrome copies a (row 0) and b (row 1), and the row checker
+  // syndrome copies a (row 0) and b (row 1), and the row checker, lane k's syndrome is formed
+  // in slot k mod ROW_GROUP of its copy's group register
+  localparam integer ROW_GROUP = (N >= 8) ? N / 8 : 1;
+
   for (genvar k = 0; k < N; k++) begin : g_syn
     always @(fire)
       if (col == k)
@@ -143,8 +146,8 @@ module mnt_tb_inject #(
           {SITE_SYN_ROW_SUM, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.g_row[k].row_sum_q)
           {SITE_SYN_ROW_SNAP, 1'b0} : `MNT_TOUCH(tb.dut.u_acc.u_syn_a.g_row[k].row_snap_q)
           {SITE_SYN_ROW_SNAP, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.g_row[k].row_snap_q)
-          {SITE_SYN_ROW_SYN, 1'b0} : `MNT_TOUCH(tb.dut.u_acc.u_syn_a.g_row[k].row_syn_q)
-          {SITE_SYN_ROW_SYN, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.g_row[k].row_syn_q)
+          {SITE_SYN_ROW_SYN, 1'b0} : `MNT_TOUCH(tb.dut.u_acc.u_syn_a.row_syn_q[(k%ROW_GROUP)*32+:32])
+          {SITE_SYN_ROW_SYN, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.row_syn_q[(k%ROW_GROUP)*32+:32])
           {SITE_RCK_LANE, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].lane_q)
           {SITE_RCK_REF, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].ref_q)
           default: ;

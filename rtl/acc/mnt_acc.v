@@ -52,6 +52,7 @@ module mnt_acc #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANKS = 2;
+  localparam integer ROW_GROUP = (N >= 8) ? N / 8 : 1;
 
   wire clear = cmd_abort_i || cmd_layer_start_i;
 
@@ -172,7 +173,7 @@ module mnt_acc #(
   endgenerate
 
   // syndrome copies
-  wire ref_load;
+  wire row_start;
 
   wire a_col_valid;
   wire a_col_first;
@@ -181,7 +182,8 @@ module mnt_acc #(
   wire [PIX_W-1:0] a_col_pixel;
   wire [ACC_W-1:0] a_col_syn;
   wire a_row_valid;
-  wire [N*ACC_W-1:0] a_row_syn;
+  wire a_row_last;
+  wire [ROW_GROUP*ACC_W-1:0] a_row_syn;
 
   wire b_col_valid;
   wire b_col_first;
@@ -190,21 +192,24 @@ module mnt_acc #(
   wire [PIX_W-1:0] b_col_pixel;
   wire [ACC_W-1:0] b_col_syn;
   wire b_row_valid;
-  wire [N*ACC_W-1:0] b_row_syn;
+  wire b_row_last;
+  wire [ROW_GROUP*ACC_W-1:0] b_row_syn;
 
   mnt_acc_syn #(
-      .N   (N),
-      .COPY(0)
+      .N    (N),
+      .COPY (0),
+      .GROUP(ROW_GROUP)
   ) u_syn_a (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (clear),
       .fin_valid_i(fin_valid),
       .fin_first_i(fin_first),
       .fin_last_i (fin_last),
       .fin_value_i(fin_value),
       .col_bank_i (check_fin_bank),
       .col_pixel_i(check_fin_pixel),
-      .ref_load_i (ref_load),
+      .row_start_i(row_start),
       .ref_i      (rck_acc_ref_i),
       .col_valid_o(a_col_valid),
       .col_first_o(a_col_first),
@@ -213,22 +218,25 @@ module mnt_acc #(
       .col_pixel_o(a_col_pixel),
       .col_syn_o  (a_col_syn),
       .row_valid_o(a_row_valid),
+      .row_last_o (a_row_last),
       .row_syn_o  (a_row_syn)
   );
 
   mnt_acc_syn #(
-      .N   (N),
-      .COPY(1)
+      .N    (N),
+      .COPY (1),
+      .GROUP(ROW_GROUP)
   ) u_syn_b (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (clear),
       .fin_valid_i(fin_valid),
       .fin_first_i(fin_first),
       .fin_last_i (fin_last),
       .fin_value_i(fin_value),
       .col_bank_i (check_fin_bank),
       .col_pixel_i(check_fin_pixel),
-      .ref_load_i (ref_load),
+      .row_start_i(row_start),
       .ref_i      (rck_acc_ref_i),
       .col_valid_o(b_col_valid),
       .col_first_o(b_col_first),
@@ -237,6 +245,7 @@ module mnt_acc #(
       .col_pixel_o(b_col_pixel),
       .col_syn_o  (b_col_syn),
       .row_valid_o(b_row_valid),
+      .row_last_o (b_row_last),
       .row_syn_o  (b_row_syn)
   );
 
@@ -248,7 +257,8 @@ module mnt_acc #(
   wire row_diff;
 
   mnt_acc_cmp #(
-      .N(N)
+      .N    (N),
+      .GROUP(ROW_GROUP)
   ) u_cmp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -264,9 +274,12 @@ module mnt_acc #(
       .b_col_bank_i    (b_col_bank),
       .b_col_pixel_i   (b_col_pixel),
       .b_col_syn_i     (b_col_syn),
+      .row_start_i     (row_start),
       .a_row_valid_i   (a_row_valid),
+      .a_row_last_i    (a_row_last),
       .a_row_syn_i     (a_row_syn),
       .b_row_valid_i   (b_row_valid),
+      .b_row_last_i    (b_row_last),
       .b_row_syn_i     (b_row_syn),
       .col_diff_valid_o(col_diff_valid),
       .col_diff_bank_o (col_diff_bank),
@@ -338,10 +351,13 @@ module mnt_acc #(
   wire vrd_busy;
   wire vrd_valid;
   wire vrd_ready;
+  wire vrd_held;
+  wire vrd_repair;
 
   mnt_acc_vrd #(
       .N    (N),
-      .PIX_W(PIX_W)
+      .PIX_W(PIX_W),
+      .GROUP(ROW_GROUP)
   ) u_vrd (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -358,7 +374,9 @@ module mnt_acc #(
       .ref_valid_i      (rck_acc_valid_i),
       .ref_bank_i       (rck_acc_bank_i),
       .ref_ready_o      (vrd_ref_ready),
+      .row_start_o      (row_start),
       .row_valid_i      (a_row_valid),
+      .row_last_i       (a_row_last),
       .row_syn_i        (a_row_syn),
       .row_diff_valid_i (row_diff_valid),
       .row_diff_i       (row_diff),
@@ -380,29 +398,30 @@ module mnt_acc #(
       .vrd_lane_o       (acc_cmd_vrd_lane_o),
       .vrd_pixel_o      (acc_cmd_vrd_pixel_o),
       .vrd_syndrome_o   (acc_cmd_vrd_syndrome_o),
+      .vrd_held_o       (vrd_held),
+      .vrd_repair_o     (vrd_repair),
       .busy_o           (vrd_busy)
   );
 
   // under abort a reference is taken and dropped
-  assign ref_load = rck_acc_valid_i && vrd_ref_ready;
   assign acc_rck_ready_o = cmd_abort_i || vrd_ref_ready;
 
   // a COL_CHECK verdict waits until its checksum word matches the data lanes again
   reg  repaired_q;
-  wire repair_wait = vrd_valid && (acc_cmd_vrd_kind_o == VRD_COL_CHECK) && !repaired_q;
+  wire repair_wait = vrd_repair && !repaired_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       repaired_q <= 1'b0;
-    end else if (clear || (vrd_valid && vrd_ready)) begin
+    end else if (clear || vrd_valid) begin
       repaired_q <= 1'b0;
     end else if (repair_wait && fix_done) begin
       repaired_q <= 1'b1;
     end
   end
 
-  assign acc_cmd_vrd_valid_o = vrd_valid && !repair_wait;
   assign vrd_ready = cmd_acc_vrd_ready_i && !repair_wait;
+  assign acc_cmd_vrd_valid_o = vrd_valid;
 
   // correction and repair in place
   mnt_acc_fix #(
@@ -459,11 +478,15 @@ module mnt_acc #(
   assign acc_out_rd_data_o = rd_data_q;
 
   // tiles per bank, from the first psum or the last pass to the verdict
-  wire vrd_take = acc_cmd_vrd_valid_o && cmd_acc_vrd_ready_i;
+  wire vrd_take = acc_cmd_vrd_valid_o;
   reg [BANKS-1:0] busy_q;
   reg [BANKS-1:0] last_q;
   reg [BANKS-1:0] ended_q;
   wire [BANKS-1:0] resolve;
+
+  // under abort the records are dropped once no value of the array is left in the lanes
+  wire abort_quiet = cmd_abort_i && !arr_acc_valid_i && !arr_acc_end_valid_i && !rec_end_s1 &&
+      !rec_end_s2 && !(|lane_active);
 
   genvar bank;
   generate
@@ -482,7 +505,7 @@ module mnt_acc #(
           busy_q[bank]  <= 1'b0;
           last_q[bank]  <= 1'b0;
           ended_q[bank] <= 1'b0;
-        end else if (cmd_layer_start_i || resolve[bank]) begin
+        end else if (cmd_layer_start_i || resolve[bank] || abort_quiet) begin
           busy_q[bank]  <= 1'b0;
           last_q[bank]  <= 1'b0;
           ended_q[bank] <= 1'b0;
@@ -520,7 +543,7 @@ module mnt_acc #(
 
   // idle, the arriving psum counts from its first cycle
   reg idle_q;
-  wire work_left = (|busy_q) || (|last_q) || (|ended_q) || vrd_busy || fix_valid || repair_wait ||
+  wire work_left = (|busy_q) || (|last_q) || (|ended_q) || vrd_busy || vrd_held || fix_valid ||
       (|lane_active) || arr_acc_valid_i || (done_count_q != 2'd0);
 
   always @(posedge clk_i or negedge rst_ni) begin

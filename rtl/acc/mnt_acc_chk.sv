@@ -17,9 +17,10 @@ module mnt_acc_chk #(
     input logic                   arr_acc_end_valid_i,
     input logic                   arr_acc_end_bank_i,
 
-    input logic arr_acc_fault_valid_i,
-    input logic arr_acc_fault_bank_i,
-    input logic wgt_acc_fault_valid_i,
+    input logic       arr_acc_fault_valid_i,
+    input logic       arr_acc_fault_bank_i,
+    input logic [3:0] arr_acc_fault_src_i,
+    input logic       wgt_acc_fault_valid_i,
     input logic wgt_acc_fault_bank_i,
 
     input logic            rck_acc_valid_i,
@@ -48,6 +49,8 @@ module mnt_acc_chk #(
     input logic                   fix_check,
     input logic [$clog2(8*N)-1:0] fix_pixel,
     input logic                   vrd_held,
+    input logic                   vrd_repair,
+    input logic [$clog2(8*N)-1:0] vrd_pixel_q,
     input logic                   eval_busy_q,
     input logic                   eval_bank_q
 );
@@ -73,24 +76,12 @@ module mnt_acc_chk #(
   wire ref_take = rck_acc_valid_i && acc_rck_ready_o && !cmd_abort_i;
   wire head = arr_acc_valid_i && arr_acc_pass_first_i;
 
-  // verdict handshake, payload held until taken unless the layer aborts
-  property p_vrd_hold;
-    @(posedge clk_i) disable iff (!checking)
-    acc_cmd_vrd_valid_o && !cmd_acc_vrd_ready_i && !cmd_abort_i |=>
-        acc_cmd_vrd_valid_o && $stable(
-        acc_cmd_vrd_bank_o
-    ) && $stable(
-        acc_cmd_vrd_kind_o
-    ) && $stable(
-        acc_cmd_vrd_lane_o
-    ) && $stable(
-        acc_cmd_vrd_pixel_o
-    ) && $stable(
-        acc_cmd_vrd_syndrome_o
-    );
+  // the verdict is presented only in a cycle in which it is taken
+  property p_vrd_take;
+    @(posedge clk_i) disable iff (!checking) acc_cmd_vrd_valid_o |-> cmd_acc_vrd_ready_i;
   endproperty
-  a_vrd_hold :
-  assert property (p_vrd_hold);
+  a_vrd_take :
+  assert property (p_vrd_take);
 
   // row reference handshake from the row checker
   property p_ref_hold;
@@ -256,8 +247,8 @@ module mnt_acc_chk #(
 
   property p_repair_target;
     @(posedge clk_i) disable iff (!checking)
-    fix_wr_en && fix_check |-> vrd_held && !acc_cmd_vrd_valid_o && acc_cmd_vrd_kind_o == VRD_COL_CHECK &&
-        acc_cmd_vrd_bank_o == fix_bank && acc_cmd_vrd_pixel_o == fix_pixel && !repaired_q[fix_bank];
+    fix_wr_en && fix_check |-> vrd_repair && !acc_cmd_vrd_valid_o && acc_cmd_vrd_bank_o == fix_bank &&
+        vrd_pixel_q == fix_pixel && !repaired_q[fix_bank];
   endproperty
   a_repair_target :
   assert property (p_repair_target);
@@ -275,15 +266,64 @@ module mnt_acc_chk #(
   a_fix_before_verdict :
   assert property (p_fix_before_verdict);
 
-  // flags of a tile never arrive while its verdict is presented
-  property p_flag_window;
+  // every checker-fault report reaches the next verdict of its bank, a report in the cycle of
+  // the take included
+  logic [CHK_SRC_W-1:0] owed_q[2];
+  logic [CHK_SRC_W-1:0] report[2];
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      report[bank] = '0;
+      if (arr_acc_fault_valid_i && arr_acc_fault_bank_i == 1'(bank)) report[bank] |= arr_acc_fault_src_i;
+      if (wgt_acc_fault_valid_i && wgt_acc_fault_bank_i == 1'(bank)) report[bank][CHK_SRC_WEIGHT] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '{default: '0};
+    end else if (cmd_abort_i || cmd_layer_start_i) begin
+      owed_q <= '{default: '0};
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (vrd_take && acc_cmd_vrd_bank_o == 1'(bank)) owed_q[bank] <= '0;
+        else owed_q[bank] <= owed_q[bank] | report[bank];
+      end
+    end
+  end
+
+  wire [CHK_SRC_W-1:0] owed_now = owed_q[acc_cmd_vrd_bank_o] | report[acc_cmd_vrd_bank_o];
+
+  property p_flag_reported;
     @(posedge clk_i) disable iff (!checking)
-    acc_cmd_vrd_valid_o && !cmd_abort_i |->
-        !(arr_acc_fault_valid_i && arr_acc_fault_bank_i == acc_cmd_vrd_bank_o) &&
-        !(wgt_acc_fault_valid_i && wgt_acc_fault_bank_i == acc_cmd_vrd_bank_o);
+    vrd_take && !cmd_abort_i && owed_now != 0 |->
+        acc_cmd_vrd_kind_o == VRD_CHECKER && (acc_cmd_vrd_syndrome_o[CHK_SRC_W-1:0] & owed_now) == owed_now;
   endproperty
-  a_flag_window :
-  assert property (p_flag_window);
+  a_flag_reported :
+  assert property (p_flag_reported);
+
+  // under abort the unit is idle a fixed time after the last value of the array
+  localparam int QUIET_IDLE_MAX = LANES + 8;
+  if (QUIET_IDLE_MAX >= ABORT_IDLE_MAX) begin : g_quiet_budget
+    $error("idle under abort takes longer than the progress bound allows");
+  end
+
+  int quiet_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 0;
+    end else if (cmd_abort_i && !arr_acc_valid_i && !arr_acc_end_valid_i) begin
+      quiet_q <= (quiet_q < QUIET_IDLE_MAX) ? quiet_q + 1 : quiet_q;
+    end else begin
+      quiet_q <= 0;
+    end
+  end
+
+  property p_abort_idle;
+    @(posedge clk_i) disable iff (!checking) cmd_abort_i && quiet_q >= QUIET_IDLE_MAX |-> acc_idle_o;
+  endproperty
+  a_abort_idle :
+  assert property (p_abort_idle);
 
   // one done pulse per tile whose last pass reached the accumulator
   int done_owed_q;
@@ -455,6 +495,7 @@ bind mnt_acc mnt_acc_chk #(
     .arr_acc_end_bank_i    (arr_acc_end_bank_i),
     .arr_acc_fault_valid_i (arr_acc_fault_valid_i),
     .arr_acc_fault_bank_i  (arr_acc_fault_bank_i),
+    .arr_acc_fault_src_i   (arr_acc_fault_src_i),
     .wgt_acc_fault_valid_i (wgt_acc_fault_valid_i),
     .wgt_acc_fault_bank_i  (wgt_acc_fault_bank_i),
     .rck_acc_valid_i       (rck_acc_valid_i),
@@ -474,12 +515,14 @@ bind mnt_acc mnt_acc_chk #(
     .fin_valid             (fin_valid),
     .fin_last              (fin_last),
     .check_fin_bank        (check_fin_bank),
-    .snap_read             (u_syn_a.row_load_s1),
+    .snap_read             (u_syn_a.read_last),
     .fix_wr_en             (fix_wr_en),
     .fix_bank              (fix_bank),
     .fix_check             (fix_check),
     .fix_pixel             (fix_pixel),
-    .vrd_held              (vrd_valid),
+    .vrd_held              (vrd_held),
+    .vrd_repair            (vrd_repair),
+    .vrd_pixel_q           (u_vrd.vrd_pixel_q),
     .eval_busy_q           (u_vrd.eval_busy_q),
     .eval_bank_q           (u_vrd.eval_bank_q)
 );

@@ -1,5 +1,6 @@
 module mnt_acc_cmp #(
-    parameter integer N = 32
+    parameter integer N = 32,
+    parameter integer GROUP = 4
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -17,10 +18,13 @@ module mnt_acc_cmp #(
     input wire [$clog2(8*N)-1:0] b_col_pixel_i,
     input wire [           31:0] b_col_syn_i,
 
-    input wire            a_row_valid_i,
-    input wire [N*32-1:0] a_row_syn_i,
-    input wire            b_row_valid_i,
-    input wire [N*32-1:0] b_row_syn_i,
+    input wire                row_start_i,
+    input wire                a_row_valid_i,
+    input wire                a_row_last_i,
+    input wire [GROUP*32-1:0] a_row_syn_i,
+    input wire                b_row_valid_i,
+    input wire                b_row_last_i,
+    input wire [GROUP*32-1:0] b_row_syn_i,
 
     output wire col_diff_valid_o,
     output wire col_diff_bank_o,
@@ -62,42 +66,35 @@ module mnt_acc_cmp #(
   assign col_diff_bank_o = col_diff_bank_q;
   assign col_diff_o = col_diff_q;
 
-  // row syndromes, zero tests first
-  reg [N-1:0] a_row_nz_s1;
-  reg [N-1:0] b_row_nz_s1;
-  reg row_valid_s1;
-  reg row_sync_diff_s1;
+  // row syndromes a group at a time, any difference up to copy A's last group counts
+  reg [GROUP-1:0] a_row_nz;
+  reg [GROUP-1:0] b_row_nz;
 
-  integer lane;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_valid_s1 <= 1'b0;
-      row_sync_diff_s1 <= 1'b0;
-    end else begin
-      row_valid_s1 <= a_row_valid_i || b_row_valid_i;
-      row_sync_diff_s1 <= a_row_valid_i != b_row_valid_i;
+  integer member;
+  always @(*) begin
+    for (member = 0; member < GROUP; member = member + 1) begin
+      a_row_nz[member] = |a_row_syn_i[member*ACC_W+:ACC_W];
+      b_row_nz[member] = |b_row_syn_i[member*ACC_W+:ACC_W];
     end
   end
 
-  always @(posedge clk_i) begin
-    if (a_row_valid_i || b_row_valid_i) begin
-      for (lane = 0; lane < N; lane = lane + 1) begin
-        a_row_nz_s1[lane] <= |a_row_syn_i[lane*ACC_W+:ACC_W];
-        b_row_nz_s1[lane] <= |b_row_syn_i[lane*ACC_W+:ACC_W];
-      end
-    end
-  end
+  wire row_sync_diff = (a_row_valid_i != b_row_valid_i) || (a_row_last_i != b_row_last_i);
+  wire row_mismatch = row_sync_diff || (a_row_valid_i && (a_row_nz != b_row_nz));
+  wire row_end = a_row_valid_i && a_row_last_i;
 
+  reg row_acc_q;
   reg row_diff_valid_q;
   reg row_diff_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      row_acc_q <= 1'b0;
       row_diff_valid_q <= 1'b0;
       row_diff_q <= 1'b0;
     end else begin
-      row_diff_valid_q <= row_valid_s1;
-      row_diff_q <= row_valid_s1 && (row_sync_diff_s1 || (|(a_row_nz_s1 ^ b_row_nz_s1)));
+      row_acc_q <= !(row_start_i || row_end) && (row_acc_q || row_mismatch);
+      row_diff_valid_q <= row_end;
+      row_diff_q <= row_end && (row_acc_q || row_mismatch);
     end
   end
 

@@ -1,6 +1,7 @@
 module mnt_acc_vrd #(
     parameter integer N = 32,
-    parameter integer PIX_W = 8
+    parameter integer PIX_W = 8,
+    parameter integer GROUP = (N >= 8) ? N / 8 : 1
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -21,8 +22,10 @@ module mnt_acc_vrd #(
     input  wire ref_bank_i,
     output wire ref_ready_o,
 
-    input wire            row_valid_i,
-    input wire [N*32-1:0] row_syn_i,
+    output wire                row_start_o,
+    input  wire                row_valid_i,
+    input  wire                row_last_i,
+    input  wire [GROUP*32-1:0] row_syn_i,
 
     input wire row_diff_valid_i,
     input wire row_diff_i,
@@ -47,6 +50,8 @@ module mnt_acc_vrd #(
     output wire [(N>1?$clog2(N) : 1)-1:0] vrd_lane_o,
     output wire [              PIX_W-1:0] vrd_pixel_o,
     output wire [                   31:0] vrd_syndrome_o,
+    output wire                           vrd_held_o,
+    output wire                           vrd_repair_o,
 
     output wire busy_o
 );
@@ -59,8 +64,8 @@ module mnt_acc_vrd #(
   localparam integer ACC_W = 32;
   localparam integer LANE_W = (N > 1) ? $clog2(N) : 1;
   localparam integer BANKS = 2;
-  localparam integer GROUP = (N < 8) ? N : 8;
-  localparam integer GROUPS = N / GROUP;
+  localparam integer ROUNDS = N / GROUP;
+  localparam integer ROUND_W = (ROUNDS > 1) ? $clog2(ROUNDS) : 1;
   localparam integer GROUP_W = (GROUP > 1) ? $clog2(GROUP) : 1;
 
   // syndrome counts saturate at two
@@ -68,10 +73,11 @@ module mnt_acc_vrd #(
   localparam [1:0] COUNT_ONE = 2'd1;
   localparam [1:0] COUNT_MANY = 2'd2;
 
-  wire vrd_take = vrd_valid_o && vrd_ready_i;
+  wire vrd_take = vrd_valid_o;
 
   // checker-fault flags per bank
   reg [CHK_SRC_W-1:0] flag_q[0:BANKS-1];
+  wire [CHK_SRC_W-1:0] flag_set[0:BANKS-1];
 
   // column syndromes per bank
   wire col_nonzero = |col_syn_i;
@@ -88,18 +94,18 @@ module mnt_acc_vrd #(
       wire col_hit = col_valid_i && (col_bank_i == bank);
       wire [1:0] count_base = col_first_i ? COUNT_NONE : col_count_q[bank];
       wire count_empty = (count_base == COUNT_NONE);
-      wire [CHK_SRC_W-1:0] flag_set =
+      assign flag_set[bank] =
           ((arr_fault_valid_i && (arr_fault_bank_i == bank)) ? arr_fault_src_i : {CHK_SRC_W{1'b0}}) |
           ((wgt_fault_valid_i && (wgt_fault_bank_i == bank)) ? (1 << CHK_SRC_WEIGHT) : {CHK_SRC_W{1'b0}});
 
-      // a flag in the cycle of the take is kept for the bank's next tile
+      // a flag in the cycle of the take goes out with that verdict
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           flag_q[bank] <= {CHK_SRC_W{1'b0}};
-        end else if (clear_i) begin
+        end else if (clear_i || taken) begin
           flag_q[bank] <= {CHK_SRC_W{1'b0}};
         end else begin
-          flag_q[bank] <= (taken ? {CHK_SRC_W{1'b0}} : flag_q[bank]) | flag_set;
+          flag_q[bank] <= flag_q[bank] | flag_set[bank];
         end
       end
 
@@ -139,196 +145,128 @@ module mnt_acc_vrd #(
     end
   endgenerate
 
-  // row reference, one tile at a time
+  // row reference, one tile at a time, held at the handoff while the copies read it
   reg eval_busy_q;
   reg eval_bank_q;
+  reg read_q;
 
-  assign ref_ready_o = !clear_i && !eval_busy_q && col_done_q[ref_bank_i];
-  wire ref_take = ref_valid_i && ref_ready_o;
+  wire row_end = read_q && row_valid_i && row_last_i;
+
+  assign row_start_o = ref_valid_i && !clear_i && !eval_busy_q && col_done_q[ref_bank_i];
+  assign ref_ready_o = !clear_i && row_end;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_busy_q <= 1'b0;
-    end else if (clear_i || vrd_take) begin
+      read_q <= 1'b0;
+    end else if (clear_i) begin
       eval_busy_q <= 1'b0;
-    end else if (ref_take) begin
-      eval_busy_q <= 1'b1;
+      read_q <= 1'b0;
+    end else begin
+      if (row_start_o) begin
+        eval_busy_q <= 1'b1;
+      end else if (vrd_take) begin
+        eval_busy_q <= 1'b0;
+      end
+      if (row_start_o) begin
+        read_q <= 1'b1;
+      end else if (row_end) begin
+        read_q <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk_i) begin
-    if (ref_take) begin
+    if (row_start_o) begin
       eval_bank_q <= ref_bank_i;
     end
   end
 
-  // row zero tests
-  reg row_valid_s1;
-  reg [N-1:0] row_nz_s1;
-  integer lane;
+  // lowest nonzero lane of a group
+  reg [GROUP-1:0] group_nz;
+  reg group_any;
+  reg group_many;
+  reg [GROUP_W-1:0] group_low;
+  integer member;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_valid_s1 <= 1'b0;
-    end else begin
-      row_valid_s1 <= row_valid_i && !clear_i;
+  always @(*) begin
+    group_any  = 1'b0;
+    group_many = 1'b0;
+    group_low  = {GROUP_W{1'b0}};
+    for (member = 0; member < GROUP; member = member + 1) begin
+      group_nz[member] = |row_syn_i[member*ACC_W+:ACC_W];
+    end
+    for (member = GROUP - 1; member >= 0; member = member - 1) begin
+      if (group_nz[member]) begin
+        group_low = member[GROUP_W-1:0];
+      end
+    end
+    for (member = 0; member < GROUP; member = member + 1) begin
+      group_many = group_many || (group_any && group_nz[member]);
+      group_any  = group_any || group_nz[member];
     end
   end
 
-  always @(posedge clk_i) begin
-    if (row_valid_i) begin
-      for (lane = 0; lane < N; lane = lane + 1) begin
-        row_nz_s1[lane] <= |row_syn_i[lane*ACC_W+:ACC_W];
-      end
-    end
-  end
+  wire [ACC_W-1:0] group_value = row_syn_i[group_low*ACC_W+:ACC_W];
 
-  // lowest nonzero lane and count within each group
-  reg row_valid_s2;
-  reg [GROUPS-1:0] group_any_s2;
-  reg [GROUPS-1:0] group_many_s2;
-  reg [GROUPS*GROUP_W-1:0] group_low_s2;
+  // across groups, which arrive in lane order
+  reg [ROUND_W-1:0] scan_round_q;
+  reg row_done_q;
+  reg [1:0] row_count_q;
+  reg [LANE_W-1:0] row_lane_q;
+  reg [ACC_W-1:0] row_value_q;
+  reg row_diff_seen_q;
+  reg row_diff_q;
 
-  function automatic [GROUP_W+1:0] group_scan;
-    input [GROUP-1:0] bits;
-    integer member;
-    reg any;
-    reg many;
-    reg [GROUP_W-1:0] low;
-    begin
-      any  = 1'b0;
-      many = 1'b0;
-      low  = {GROUP_W{1'b0}};
-      for (member = GROUP - 1; member >= 0; member = member - 1) begin
-        if (bits[member]) begin
-          low = member[GROUP_W-1:0];
-        end
-      end
-      for (member = 0; member < GROUP; member = member + 1) begin
-        many = many || (any && bits[member]);
-        any  = any || bits[member];
-      end
-      group_scan = {many, any, low};
-    end
-  endfunction
+  wire scan = read_q && row_valid_i;
+  wire row_empty = (row_count_q == COUNT_NONE);
+  wire decide = row_done_q && row_diff_seen_q;
+  wire [LANE_W-1:0] scan_lane;
 
-  wire [GROUPS-1:0] group_any;
-  wire [GROUPS-1:0] group_many;
-  wire [GROUPS*GROUP_W-1:0] group_low;
-
-  genvar group;
   generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      assign {group_many[group], group_any[group], group_low[group*GROUP_W+:GROUP_W]} = group_scan(
-          row_nz_s1[group*GROUP+:GROUP]
-      );
+    if (GROUP > 1) begin : g_lane_wide
+      assign scan_lane = {scan_round_q, group_low};
+    end else begin : g_lane_one
+      assign scan_lane = scan_round_q;
     end
   endgenerate
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_valid_s2 <= 1'b0;
-    end else begin
-      row_valid_s2 <= row_valid_s1 && !clear_i;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (row_valid_s1) begin
-      group_any_s2  <= group_any;
-      group_many_s2 <= group_many;
-      group_low_s2  <= group_low;
-    end
-  end
-
-  // across groups
-  reg row_valid_s3;
-  reg [1:0] row_count_s3;
-  reg [LANE_W-1:0] row_lane_s3;
-
-  function automatic [LANE_W+1:0] lane_scan;
-    input [GROUPS-1:0] any_bits;
-    input [GROUPS-1:0] many_bits;
-    input [GROUPS*GROUP_W-1:0] low_bits;
-    integer index;
-    reg any;
-    reg many;
-    // lane number in integer arithmetic, only its low bits are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [31:0] position;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      any = 1'b0;
-      many = 1'b0;
-      position = 32'd0;
-      for (index = GROUPS - 1; index >= 0; index = index - 1) begin
-        if (any_bits[index]) begin
-          position = index * GROUP + {{(32 - GROUP_W) {1'b0}}, low_bits[index*GROUP_W+:GROUP_W]};
-        end
+      scan_round_q <= {ROUND_W{1'b0}};
+      row_done_q <= 1'b0;
+      row_count_q <= COUNT_NONE;
+    end else if (clear_i || row_start_o) begin
+      scan_round_q <= {ROUND_W{1'b0}};
+      row_done_q <= 1'b0;
+      row_count_q <= COUNT_NONE;
+    end else if (decide) begin
+      row_done_q <= 1'b0;
+    end else if (scan) begin
+      scan_round_q <= scan_round_q + {{(ROUND_W - 1) {1'b0}}, 1'b1};
+      row_done_q <= row_last_i;
+      if (group_any) begin
+        row_count_q <= (row_empty && !group_many) ? COUNT_ONE : COUNT_MANY;
       end
-      for (index = 0; index < GROUPS; index = index + 1) begin
-        many = many || many_bits[index] || (any && any_bits[index]);
-        any  = any || any_bits[index];
-      end
-      lane_scan = {many, any, position[LANE_W-1:0]};
-    end
-  endfunction
-
-  wire row_any;
-  wire row_many;
-  wire [LANE_W-1:0] row_lane;
-
-  assign {row_many, row_any, row_lane} = lane_scan(group_any_s2, group_many_s2, group_low_s2);
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_valid_s3 <= 1'b0;
-    end else begin
-      row_valid_s3 <= row_valid_s2 && !clear_i;
     end
   end
 
   always @(posedge clk_i) begin
-    if (row_valid_s2) begin
-      row_count_s3 <= row_many ? COUNT_MANY : (row_any ? COUNT_ONE : COUNT_NONE);
-      row_lane_s3  <= row_lane;
+    if (row_start_o) begin
+      row_lane_q  <= {LANE_W{1'b0}};
+      row_value_q <= {ACC_W{1'b0}};
+    end else if (scan && group_any && row_empty) begin
+      row_lane_q  <= scan_lane;
+      row_value_q <= group_value;
     end
   end
 
-  // row syndrome of the lowest lane, held until the decision
-  reg row_valid_s4;
-  reg [1:0] row_count_s4;
-  reg [LANE_W-1:0] row_lane_s4;
-  reg [ACC_W-1:0] row_value_s4;
-  reg row_diff_seen_q;
-  reg row_diff_q;
-
-  wire decide = row_valid_s4 && row_diff_seen_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_valid_s4 <= 1'b0;
-    end else if (clear_i || decide) begin
-      row_valid_s4 <= 1'b0;
-    end else if (row_valid_s3) begin
-      row_valid_s4 <= 1'b1;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (row_valid_s3) begin
-      row_count_s4 <= row_count_s3;
-      row_lane_s4  <= row_lane_s3;
-      row_value_s4 <= row_syn_i[row_lane_s3*ACC_W+:ACC_W];
-    end
-  end
-
-  // copy compare of the rows may come at any time after the reference
+  // copy compare of the rows may come at any time after the start
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_diff_seen_q <= 1'b0;
       row_diff_q <= 1'b0;
-    end else if (clear_i || decide || ref_take) begin
+    end else if (clear_i || decide || row_start_o) begin
       row_diff_seen_q <= 1'b0;
       row_diff_q <= 1'b0;
     end else if (row_diff_valid_i) begin
@@ -343,8 +281,8 @@ module mnt_acc_vrd #(
   wire [ACC_W-1:0] col_value = col_value_q[eval_bank_q];
   wire copies_differ = col_diff_q[eval_bank_q] || row_diff_q;
   wire [CHK_SRC_W-1:0] source_mask = flag_q[eval_bank_q] | (copies_differ ? (1 << CHK_SRC_COPIES) : 0);
-  wire row_none = (row_count_s4 == COUNT_NONE);
-  wire row_one = (row_count_s4 == COUNT_ONE);
+  wire row_none = (row_count_q == COUNT_NONE);
+  wire row_one = (row_count_q == COUNT_ONE);
   wire col_none = (col_count == COUNT_NONE);
   wire col_one = (col_count == COUNT_ONE);
 
@@ -364,16 +302,16 @@ module mnt_acc_vrd #(
       lane_sel = {LANE_W{1'b0}};
       pixel_sel = {PIX_W{1'b0}};
       syndrome_sel = {ACC_W{1'b0}};
-    end else if (row_one && col_one && (row_value_s4 == col_value)) begin
+    end else if (row_one && col_one && (row_value_q == col_value)) begin
       kind = VRD_CORRECTED;
-      lane_sel = row_lane_s4;
+      lane_sel = row_lane_q;
       pixel_sel = col_pixel;
       syndrome_sel = col_value;
     end else if (row_one && col_none) begin
       kind = VRD_ROW_CHECK;
-      lane_sel = row_lane_s4;
+      lane_sel = row_lane_q;
       pixel_sel = {PIX_W{1'b0}};
-      syndrome_sel = row_value_s4;
+      syndrome_sel = row_value_q;
     end else if (row_none && col_one) begin
       kind = VRD_COL_CHECK;
       lane_sel = {LANE_W{1'b0}};
@@ -381,37 +319,38 @@ module mnt_acc_vrd #(
       syndrome_sel = col_value;
     end else begin
       kind = VRD_UNCORR;
-      lane_sel = row_lane_s4;
+      lane_sel = row_lane_q;
       pixel_sel = col_pixel;
-      syndrome_sel = col_none ? row_value_s4 : col_value;
+      syndrome_sel = col_none ? row_value_q : col_value;
     end
   end
 
   // correction before the verdict
   reg fix_valid_q;
-  reg vrd_valid_q;
+  reg held_q;
   reg vrd_bank_q;
   reg [VRD_W-1:0] vrd_kind_q;
   reg [LANE_W-1:0] vrd_lane_q;
   reg [PIX_W-1:0] vrd_pixel_q;
   reg [ACC_W-1:0] vrd_syndrome_q;
+  reg copies_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fix_valid_q <= 1'b0;
-      vrd_valid_q <= 1'b0;
+      held_q <= 1'b0;
     end else if (clear_i) begin
       fix_valid_q <= 1'b0;
-      vrd_valid_q <= 1'b0;
+      held_q <= 1'b0;
     end else begin
       if (decide) begin
         fix_valid_q <= (kind == VRD_CORRECTED);
-        vrd_valid_q <= (kind != VRD_CORRECTED);
+        held_q <= (kind != VRD_CORRECTED);
       end else if (fix_valid_q && fix_done_i) begin
         fix_valid_q <= 1'b0;
-        vrd_valid_q <= 1'b1;
+        held_q <= 1'b1;
       end else if (vrd_take) begin
-        vrd_valid_q <= 1'b0;
+        held_q <= 1'b0;
       end
     end
   end
@@ -423,8 +362,14 @@ module mnt_acc_vrd #(
       vrd_lane_q <= lane_sel;
       vrd_pixel_q <= pixel_sel;
       vrd_syndrome_q <= syndrome_sel;
+      copies_q <= copies_differ;
     end
   end
+
+  // the verdict goes out only with ready, so a flag up to the take still turns it into CHECKER
+  wire [CHK_SRC_W-1:0] fail_mask = flag_q[vrd_bank_q] | flag_set[vrd_bank_q] |
+      (copies_q ? (1 << CHK_SRC_COPIES) : {CHK_SRC_W{1'b0}});
+  wire fail = |fail_mask;
 
   assign fix_valid_o = fix_valid_q;
   assign fix_bank_o = vrd_bank_q;
@@ -432,12 +377,14 @@ module mnt_acc_vrd #(
   assign fix_pixel_o = vrd_pixel_q;
   assign fix_value_o = vrd_syndrome_q;
 
-  assign vrd_valid_o = vrd_valid_q;
+  assign vrd_valid_o = held_q && vrd_ready_i;
   assign vrd_bank_o = vrd_bank_q;
-  assign vrd_kind_o = vrd_kind_q;
-  assign vrd_lane_o = vrd_lane_q;
-  assign vrd_pixel_o = vrd_pixel_q;
-  assign vrd_syndrome_o = vrd_syndrome_q;
+  assign vrd_kind_o = fail ? VRD_CHECKER : vrd_kind_q;
+  assign vrd_lane_o = fail ? {LANE_W{1'b0}} : vrd_lane_q;
+  assign vrd_pixel_o = fail ? {PIX_W{1'b0}} : vrd_pixel_q;
+  assign vrd_syndrome_o = fail ? {{(ACC_W - CHK_SRC_W) {1'b0}}, fail_mask} : vrd_syndrome_q;
+  assign vrd_held_o = held_q;
+  assign vrd_repair_o = held_q && (vrd_kind_q == VRD_COL_CHECK);
 
   assign busy_o = eval_busy_q;
 

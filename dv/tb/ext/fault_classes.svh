@@ -657,8 +657,7 @@
         SITE_ACC_SUM: return m.acc_after(f.g, j, k, pix);
         SITE_SYN_COL_SUM: return m.col_total(f.g, f.t, p, k);
         SITE_SYN_ROW_SUM: return m.row_total(f.g, f.t, k, p);
-        // the row syndrome register takes the snapshot before the reference is subtracted
-        SITE_SYN_ROW_SNAP, SITE_SYN_ROW_SYN: return m.row_total(f.g, f.t, k, m.tile_count(f.t) - 1);
+        SITE_SYN_ROW_SNAP: return m.row_total(f.g, f.t, k, m.tile_count(f.t) - 1);
         SITE_RCK_LANE, SITE_RCK_REF: return m.ref_after(f.g, f.t, j, k);
         SITE_WGT_STORE: return m.wgt_at(f.g, j, r, k);
         SITE_FILT_STORE, SITE_FILT_TREE, SITE_FILT_CHAIN: return m.filt_at(f.g, j, r);
@@ -740,7 +739,13 @@
           f.has_expect = 0;
           f.hold = 1;
         end
-        SITE_SYN_ROW_SYN: f.nominal = t0 + pixels - 1 + out + k;
+        SITE_SYN_ROW_SYN: begin
+          // the group register holds each group's syndromes for one cycle, so the upset is kept
+          // on it through the read
+          f.nominal = t0 + pixels - 1 + out + k;
+          f.has_expect = 0;
+          f.hold = 1;
+        end
         SITE_RCK_LANE, SITE_RCK_REF: f.nominal = t0 + pixels - 1;
         default: ;
       endcase
