@@ -544,7 +544,7 @@ module mnt_acc #(
   // idle, the arriving psum counts from its first cycle
   reg idle_q;
   wire work_left = (|busy_q) || (|last_q) || (|ended_q) || vrd_busy || vrd_held || fix_valid ||
-      (|lane_active) || arr_acc_valid_i || (done_count_q != 2'd0);
+      (|lane_active) || arr_acc_valid_i || rec_end_s1 || rec_end_s2 || (done_count_q != 2'd0);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -465,6 +465,10 @@ module mnt_acc_chk #(
     end
   end
 
+  final begin
+    $display("accumulator: worst verdict latency %0d cycles after the last accumulation", lat_max_q);
+  end
+
   for (genvar bank = 0; bank < 2; bank++) begin : g_latency
     property p_verdict_latency;
       @(posedge clk_i) disable iff (!checking)
