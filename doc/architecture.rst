@@ -183,11 +183,17 @@ For each pass the row checker reads the N rows of the pass's slot from the weigh
 Accumulator and verdict
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives, and the row syndrome is the snapshot minus the row reference.
+Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives.
 
-A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is its row reference accepted. The accumulator compares this end with the one in its own sideband, the last pixel of the last pass as it leaves the checksum lane, which in a fault-free tile comes one cycle after ``arr_acc_end_valid``. A bank for which the two disagree is flagged as a sideband fault. A sideband upset therefore never leaves a tile without a verdict, and a tile whose own end is wrong gets the verdict CHECKER.
+Row syndromes are formed when the tile's row reference is read. The reference of a bank is read once the bank's column syndromes have all left the checksum lane and no other tile is under evaluation. Both copies then read the reference from the row checker's handoff, one group of G = N/8 lanes per cycle in lane order (lanes gG to gG + G − 1 in cycle g, eight cycles at every N of 8 or more). Copy A subtracts the reference from the snapshot and copy B compares the two bit by bit, each with its own G subtractors or comparators, so both give zero exactly where the row sums agree. ``acc_rck_ready`` is raised with copy A's last group, so the reference stays at the handoff until both copies have read it. The verdict logic keeps the count of nonzero row syndromes (none, one, several), the lowest nonzero lane and its syndrome as the groups arrive. The copy compare checks, group by group, that both copies mark the same lanes nonzero and deliver their groups and their last group in the same cycles.
 
-The checker-fault flags from the array, from the end comparison and from the weight loader are sticky per bank and are cleared when that bank's verdict is issued. The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is presented no later than ``VERDICT_MAX_LAT`` cycles after the tile's last accumulation, which is the checksum lane's last pixel of the last pass. A single data error is corrected in the bank before the verdict is presented, A[k][p] − e in place of A[k][p]. A COL_CHECK verdict means that the checksum lane's word of pixel p is wrong, so it is repaired in the same way before the verdict is presented, A[N][p] + col[p] in place of A[N][p]. After every verdict that lets the tile be written, each pixel's stored words therefore satisfy the column identity exactly, and the output stage checks this again. ``acc_act_syn_done`` pulses when the verdict has been taken.
+A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is its row reference read. The accumulator compares this end with the one in its own sideband, the last pixel of the last pass as it leaves the checksum lane, which in a fault-free tile comes one cycle after ``arr_acc_end_valid``. A bank for which the two disagree is flagged as a sideband fault. A sideband upset therefore never leaves a tile without a verdict, and a tile whose own end is wrong gets the verdict CHECKER.
+
+The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is decided once the row syndromes and the row copy compare are in, and with the reference at the handoff within 20 cycles of the tile's last accumulation (the checksum lane's last pixel of the last pass) it is presented no later than ``VERDICT_MAX_LAT`` cycles after that accumulation. A single data error is corrected in the bank before the verdict is presented, A[k][p] − e in place of A[k][p]. A COL_CHECK verdict means that the checksum lane's word of pixel p is wrong, so it is repaired in the same way before the verdict is presented, A[N][p] + col[p] in place of A[N][p]. After every verdict that lets the tile be written, each pixel's stored words therefore satisfy the column identity exactly, and the output stage checks this again. ``acc_act_syn_done`` pulses when the verdict has been taken.
+
+The verdict is presented only in a cycle in which ``cmd_acc_vrd_ready`` is high, so it is taken in the cycle in which it is presented, and the command processor's ready must not depend on the verdict's valid. The checker-fault reports of a bank are kept per bank: ``arr_acc_fault`` and ``wgt_acc_fault`` with that bank, and the end mismatches above. Every report of a bank made in any cycle up to and including the cycle in which the bank's verdict is taken belongs to that verdict. The verdict is then CHECKER, with lane and pixel 0 and the source bit of every such report in its syndrome, together with the copy-compare bit when the copies differed. A report that arrives after the correction of a single error has been decided still turns the verdict into CHECKER. The correction is written all the same, and the tile is retried. A report made in the cycle after the take belongs to the bank's next tile. A layer start or an abort clears the reports.
+
+Under ``cmd_abort`` the verdict logic, the correction and the row read are cleared at once. The records of the tiles in the banks are dropped as soon as no array value is in any lane and no end record is arriving, so the accumulator is idle no later than N + 9 cycles after the last value or end record from the array, whatever its records hold.
 
 The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``.
 

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again, and DR-20 and DR-21 from a review of the verdict logic and of the abort against single upsets.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +107,13 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A value whose bank disagrees with the pass record is not presented to the accumulator, and the record's bank is flagged.
      - ``fault_side_bank_early_n8``, ``fault_side_bank_early_n32``
+   * - DR-20
+     - The array reports a checker fault for bank 0 after the verdict of bank 0's tile has been decided as CLEAN but before the command processor takes it. The flag is cleared with the take, the verdict stays CLEAN and the tile is written as good data.
+     - serious
+     - The verdict is presented only in a cycle in which the command processor is ready, and its kind and syndrome take in every report of the bank up to and including that cycle, so such a tile gets the verdict CHECKER. A report after the take belongs to the bank's next tile.
+     - ``acc_verdict`` (reports while the verdict waits and in the cycle of the take) and the proof ``acc_vrd``, whose checker faults may come in any cycle; the directed top-level test of the window does not exist yet
+   * - DR-21
+     - Under abort, one upset sets the last-pass record of a bank that holds no tile. No end record will come for it, so the accumulator never reports idle and the abort never ends.
+     - serious
+     - Under abort the accumulator drops the records of both banks once no array value is in its lanes and no end record is arriving, and it reports idle within N + 9 cycles of the array's last output.
+     - ``acc_abort_n8`` and ``acc_abort_n32`` (one upset of each control register before and after the abort rises)
