@@ -191,7 +191,7 @@ A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is it
 
 The verdict (``acc_cmd_vrd``, valid/ready) carries the bank, the kind, the lane, the pixel and the syndrome as the interface specification defines them for the error log. It is decided once the row syndromes and the row copy compare are in, and with the reference at the handoff within 20 cycles of the tile's last accumulation (the checksum lane's last pixel of the last pass) it is presented no later than ``VERDICT_MAX_LAT`` cycles after that accumulation. A single data error is corrected in the bank before the verdict is presented, A[k][p] − e in place of A[k][p]. A COL_CHECK verdict means that the checksum lane's word of pixel p is wrong, so it is repaired in the same way before the verdict is presented, A[N][p] + col[p] in place of A[N][p]. After every verdict that lets the tile be written, each pixel's stored words therefore satisfy the column identity exactly, and the output stage checks this again. ``acc_act_syn_done`` pulses when the verdict has been taken.
 
-The verdict is presented only in a cycle in which ``cmd_acc_vrd_ready`` is high, so it is taken in the cycle in which it is presented, and the command processor's ready must not depend on the verdict's valid. The checker-fault reports of a bank are kept per bank: ``arr_acc_fault`` and ``wgt_acc_fault`` with that bank, and the end mismatches above. Every report of a bank made in any cycle up to and including the cycle in which the bank's verdict is taken belongs to that verdict. The verdict is then CHECKER, with lane and pixel 0 and the source bit of every such report in its syndrome, together with the copy-compare bit when the copies differed. A report that arrives after the correction of a single error has been decided still turns the verdict into CHECKER. The correction is written all the same, and the tile is retried. A report made in the cycle after the take belongs to the bank's next tile. A layer start or an abort clears the reports.
+The verdict is presented only in a cycle in which ``cmd_acc_vrd_ready`` is high, so it is taken in the cycle in which it is presented, and the command processor's ready must not depend on the verdict's valid. The checker-fault reports of a bank are kept per bank: ``arr_acc_fault`` and ``wgt_acc_fault`` with that bank, and the end mismatches above. Every report of a bank made in any cycle up to and including the cycle in which the bank's verdict is taken belongs to that verdict and makes it CHECKER, with lane and pixel 0 and the source bit of every such report in its syndrome, together with the copy-compare bit when the copies differed. A report that arrives after the correction of a single error has been decided still turns the verdict into CHECKER. The correction is written all the same, and the tile is retried. A report made in the cycle after the take belongs to the bank's next tile. A layer start or an abort clears the reports.
 
 Under ``cmd_abort`` the verdict logic, the correction and the row read are cleared at once. The records of the tiles in the banks are dropped as soon as no array value is in any lane and no end record is arriving, so the accumulator is idle no later than N + 9 cycles after the last value or end record from the array, whatever its records hold.
 
@@ -260,19 +260,19 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 80 %
      - ``make test`` (``top_util_1x1_n32``)
    * - worst verdict latency after a tile's last accumulation
-     - 16 cycles
+     - 21 cycles
      - ≤ 48
-     - ``make test``, every top-level test
+     - ``make test``, the accumulator's bound checker in every top-level test
    * - synthesized cells, N = 32 and N = 8
-     - 704,243 and 277,116
+     - 695,171 and 274,737
      - 
      - ``make synth``
    * - timing at 2.5 ns, slow corner, N = 32
-     - met by 67 ps by the synthesis layout estimate
+     - met by 29 ps by the synthesis layout estimate
      - met
      - ``make synth``
    * - check and duplicated logic, N = 32
-     - 15.8 % of cells
+     - 14.8 % of cells
      - ≤ 8 %
      - ``make synth``, missed
 
