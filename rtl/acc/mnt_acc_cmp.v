@@ -67,16 +67,16 @@ module mnt_acc_cmp #(
   assign col_diff_o = col_diff_q;
 
   // row syndromes a group at a time, any difference up to copy A's last group counts
-  reg [GROUP-1:0] a_row_nz;
-  reg [GROUP-1:0] b_row_nz;
+  wire [GROUP-1:0] a_row_nz;
+  wire [GROUP-1:0] b_row_nz;
 
-  integer member;
-  always @(*) begin
-    for (member = 0; member < GROUP; member = member + 1) begin
-      a_row_nz[member] = |a_row_syn_i[member*ACC_W+:ACC_W];
-      b_row_nz[member] = |b_row_syn_i[member*ACC_W+:ACC_W];
+  genvar member;
+  generate
+    for (member = 0; member < GROUP; member = member + 1) begin : g_member
+      assign a_row_nz[member] = |a_row_syn_i[member*ACC_W+:ACC_W];
+      assign b_row_nz[member] = |b_row_syn_i[member*ACC_W+:ACC_W];
     end
-  end
+  endgenerate
 
   wire row_sync_diff = (a_row_valid_i != b_row_valid_i) || (a_row_last_i != b_row_last_i);
   wire row_mismatch = row_sync_diff || (a_row_valid_i && (a_row_nz != b_row_nz));
