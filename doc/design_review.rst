@@ -117,3 +117,13 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - The pass total for the exit check is summed from the driven word before the skew, so the total of the bytes leaving the array differs from it.
      - not covered yet: the skew registers have no injection site
+   * - DR-22
+     - The array reports a checker fault for bank 0 after the verdict of bank 0's tile has been decided as CLEAN but before the command processor takes it. The flag is cleared with the take, the verdict stays CLEAN and the tile is written as good data.
+     - serious
+     - The verdict is presented only in a cycle in which the command processor is ready, and its kind and syndrome take in every report of the bank up to and including that cycle, so such a tile gets the verdict CHECKER. A report after the take belongs to the bank's next tile.
+     - ``acc_verdict`` (reports while the verdict waits and in the cycle of the take) and the proof ``acc_vrd``, whose checker faults may come in any cycle; the directed top-level test of the window does not exist yet
+   * - DR-23
+     - Under abort, one upset sets the last-pass record of a bank that holds no tile. No end record will come for it, so the accumulator never reports idle and the abort never ends.
+     - serious
+     - Under abort the accumulator drops the records of both banks once no array value is in its lanes and no end record is arriving, and it reports idle within N + 9 cycles of the array's last output.
+     - ``acc_abort_n8`` and ``acc_abort_n32`` (one upset of each control register before and after the abort rises)
