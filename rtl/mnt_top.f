@@ -3,6 +3,8 @@ rtl/common/mnt_ram_1r1w.v
 rtl/common/mnt_ram_sp.v
 rtl/common/mnt_rst_sync.v
 rtl/cmd/mnt_cmd.v
+rtl/cmd/mnt_cmd_bank.v
+rtl/cmd/mnt_cmd_bound.v
 rtl/cmd/mnt_cmd_csr.v
 rtl/cmd/mnt_cmd_desc.v
 rtl/cmd/mnt_cmd_errlog.v

@@ -37,6 +37,8 @@ module mnt_act #(
     cmd_act_job_pixels_i,
     cmd_act_job_bank_i,
     cmd_act_job_retry_i,
+    act_cmd_tile_fed_o,
+    act_cmd_tile_fed_bank_o,
     act_wgt_req_valid_o,
     wgt_act_req_ready_i,
     act_wgt_req_slot_o,
@@ -128,6 +130,8 @@ module mnt_act #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire cmd_act_job_retry_i;
   /* verilator lint_on UNUSEDSIGNAL */
+  output wire act_cmd_tile_fed_o;
+  output wire act_cmd_tile_fed_bank_o;
   output wire act_wgt_req_valid_o;
   input wire wgt_act_req_ready_i;
   output wire [SLOT_W-1:0] act_wgt_req_slot_o;
@@ -464,6 +468,10 @@ module mnt_act #(
   assign act_arr_bank_o       = walk_bank;
   assign act_arr_pixel_o      = walk_pixel;
   assign act_arr_tag_o        = walk_tag;
+
+  // last pixel of a tile's last pass, arms the command processor's tile bound
+  assign act_cmd_tile_fed_o      = walk_valid && walk_pass_last && walk_tile_last;
+  assign act_cmd_tile_fed_bank_o = walk_bank;
 
   // input sums from the skewed bytes
   mnt_act_isum #(

@@ -71,6 +71,14 @@ module mnt_cmd (
     cmd_act_job_pixels_o,
     cmd_act_job_bank_o,
     cmd_act_job_retry_o,
+    act_cmd_tile_fed_i,
+    act_cmd_tile_fed_bank_i,
+    act_wgt_pass_start_i,
+    axi_arvalid_i,
+    axi_rvalid_i,
+    axi_awvalid_i,
+    axi_wvalid_i,
+    axi_bvalid_i,
     acc_cmd_vrd_valid_i,
     cmd_acc_vrd_ready_o,
     acc_cmd_vrd_bank_i,
@@ -103,6 +111,7 @@ module mnt_cmd (
 
   localparam integer DESC_ADDR_W = ADDR_W - 6;
   localparam integer QUO_W = PIX_W + 1;
+  localparam integer TILE_W = KG_W + LAYER_PIX_W - PIX_W + LAYER_TILE_W + 2 * DIM_W + PIX_CNT_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -187,6 +196,15 @@ module mnt_cmd (
   output wire [PIX_CNT_W-1:0] cmd_act_job_pixels_o;
   output wire cmd_act_job_bank_o;
   output wire cmd_act_job_retry_o;
+  input wire act_cmd_tile_fed_i;
+  input wire act_cmd_tile_fed_bank_i;
+  input wire act_wgt_pass_start_i;
+
+  input wire axi_arvalid_i;
+  input wire axi_rvalid_i;
+  input wire axi_awvalid_i;
+  input wire axi_wvalid_i;
+  input wire axi_bvalid_i;
 
   input wire acc_cmd_vrd_valid_i;
   output wire cmd_acc_vrd_ready_o;
@@ -240,6 +258,27 @@ module mnt_cmd (
   wire sched_fail;
   wire sched_corrected;
   wire sched_retried;
+
+  // tile issue and the bank table
+  wire sched_run;
+  wire issue;
+  wire issue_bank;
+  wire issue_retry;
+  wire [TILE_W-1:0] issue_entry;
+  wire [1:0] bank_free;
+  wire bank_idle;
+  wire retry_valid;
+  wire retry_pending;
+  wire retry_push;
+  wire [TILE_W-1:0] retry_entry;
+  wire issue_done;
+
+  // progress bounds
+  wire vrd_take = acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o;
+  wire bus_busy = axi_arvalid_i || axi_rvalid_i || axi_awvalid_i || axi_wvalid_i || axi_bvalid_i ||
+      !dma_idle_i;
+  wire [1:0] tile_pass;
+  wire stall_pass;
 
   // error log
   wire log_push;
@@ -386,38 +425,67 @@ module mnt_cmd (
   mnt_cmd_sched #(
       .N(N)
   ) u_sched (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .layer_start_i           (cmd_layer_start_o),
+      .abort_i                 (cmd_abort_o),
+      .end_i                   (layer_end),
+      .cfg_raw_i               (cmd_cfg_raw_o),
+      .cfg_kg_i                (cfg_kg),
+      .cfg_w_out_i             (cmd_cfg_w_out_o),
+      .slot_split_i            (slot_split),
+      .tiles_last_i            (tiles_last),
+      .last_pixels_i           (last_pixels),
+      .step_rows_i             (step_rows),
+      .step_cols_i             (step_cols),
+      .cmd_wgt_load_valid_o    (cmd_wgt_load_valid_o),
+      .wgt_cmd_load_ready_i    (wgt_cmd_load_ready_i),
+      .cmd_wgt_load_kgroup_o   (cmd_wgt_load_kgroup_o),
+      .cmd_wgt_load_slot_o     (cmd_wgt_load_slot_o),
+      .wgt_cmd_load_done_i     (wgt_cmd_load_done_i),
+      .cmd_out_param_valid_o   (cmd_out_param_valid_o),
+      .out_cmd_param_ready_i   (out_cmd_param_ready_i),
+      .cmd_out_param_kgroup_o  (cmd_out_param_kgroup_o),
+      .out_cmd_param_done_i    (out_cmd_param_done_i),
+      .cmd_act_job_valid_o     (cmd_act_job_valid_o),
+      .act_cmd_job_ready_i     (act_cmd_job_ready_i),
+      .cmd_act_job_kgroup_o    (cmd_act_job_kgroup_o),
+      .cmd_act_job_slot_o      (cmd_act_job_slot_o),
+      .cmd_act_job_oy_o        (cmd_act_job_oy_o),
+      .cmd_act_job_ox_o        (cmd_act_job_ox_o),
+      .cmd_act_job_pixels_o    (cmd_act_job_pixels_o),
+      .cmd_act_job_bank_o      (cmd_act_job_bank_o),
+      .cmd_act_job_retry_o     (cmd_act_job_retry_o),
+      .out_cmd_written_i       (out_cmd_written_i),
+      .out_cmd_written_kgroup_i(out_cmd_written_kgroup_i),
+      .bank_free_i             (bank_free),
+      .retry_valid_i           (retry_valid),
+      .retry_pending_i         (retry_pending),
+      .retry_push_i            (retry_push),
+      .retry_entry_i           (retry_entry),
+      .run_o                   (sched_run),
+      .issue_o                 (issue),
+      .issue_bank_o            (issue_bank),
+      .issue_retry_o           (issue_retry),
+      .issue_entry_o           (issue_entry),
+      .done_o                  (issue_done),
+      .retried_o               (sched_retried)
+  );
+
+  mnt_cmd_bank #(
+      .N(N)
+  ) u_bank (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
       .layer_start_i              (cmd_layer_start_o),
       .abort_i                    (cmd_abort_o),
       .end_i                      (layer_end),
+      .run_i                      (sched_run),
       .cfg_layer_i                (cfg_layer),
-      .cfg_raw_i                  (cmd_cfg_raw_o),
-      .cfg_kg_i                   (cfg_kg),
-      .cfg_w_out_i                (cmd_cfg_w_out_o),
-      .slot_split_i               (slot_split),
-      .tiles_last_i               (tiles_last),
-      .last_pixels_i              (last_pixels),
-      .step_rows_i                (step_rows),
-      .step_cols_i                (step_cols),
-      .cmd_wgt_load_valid_o       (cmd_wgt_load_valid_o),
-      .wgt_cmd_load_ready_i       (wgt_cmd_load_ready_i),
-      .cmd_wgt_load_kgroup_o      (cmd_wgt_load_kgroup_o),
-      .cmd_wgt_load_slot_o        (cmd_wgt_load_slot_o),
-      .wgt_cmd_load_done_i        (wgt_cmd_load_done_i),
-      .cmd_out_param_valid_o      (cmd_out_param_valid_o),
-      .out_cmd_param_ready_i      (out_cmd_param_ready_i),
-      .cmd_out_param_kgroup_o     (cmd_out_param_kgroup_o),
-      .out_cmd_param_done_i       (out_cmd_param_done_i),
-      .cmd_act_job_valid_o        (cmd_act_job_valid_o),
-      .act_cmd_job_ready_i        (act_cmd_job_ready_i),
-      .cmd_act_job_kgroup_o       (cmd_act_job_kgroup_o),
-      .cmd_act_job_slot_o         (cmd_act_job_slot_o),
-      .cmd_act_job_oy_o           (cmd_act_job_oy_o),
-      .cmd_act_job_ox_o           (cmd_act_job_ox_o),
-      .cmd_act_job_pixels_o       (cmd_act_job_pixels_o),
-      .cmd_act_job_bank_o         (cmd_act_job_bank_o),
-      .cmd_act_job_retry_o        (cmd_act_job_retry_o),
+      .issue_i                    (issue),
+      .issue_bank_i               (issue_bank),
+      .issue_retry_i              (issue_retry),
+      .issue_entry_i              (issue_entry),
       .acc_cmd_vrd_valid_i        (acc_cmd_vrd_valid_i),
       .cmd_acc_vrd_ready_o        (cmd_acc_vrd_ready_o),
       .acc_cmd_vrd_bank_i         (acc_cmd_vrd_bank_i),
@@ -435,14 +503,19 @@ module mnt_cmd (
       .out_cmd_bank_free_i        (out_cmd_bank_free_i),
       .out_cmd_bank_free_bank_i   (out_cmd_bank_free_bank_i),
       .out_cmd_written_i          (out_cmd_written_i),
-      .out_cmd_written_kgroup_i   (out_cmd_written_kgroup_i),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
-      .done_o                     (sched_done),
+      .tile_pass_i                (tile_pass),
+      .stall_pass_i               (stall_pass),
+      .bank_free_o                (bank_free),
+      .retry_valid_o              (retry_valid),
+      .retry_pending_o            (retry_pending),
+      .retry_push_o               (retry_push),
+      .retry_entry_o              (retry_entry),
+      .idle_o                     (bank_idle),
       .quiet_o                    (sched_quiet),
       .fail_o                     (sched_fail),
       .corrected_o                (sched_corrected),
-      .retried_o                  (sched_retried),
       .log_push_o                 (log_push),
       .log_layer_o                (log_push_layer),
       .log_channel_o              (log_push_channel),
@@ -451,6 +524,28 @@ module mnt_cmd (
       .log_kind_o                 (log_push_kind),
       .log_pixel_o                (log_push_pixel),
       .log_syndrome_o             (log_push_syndrome)
+  );
+
+  // the layer is done only once no tile is left in the bank table
+  assign sched_done = issue_done && bank_idle;
+
+  mnt_cmd_bound #(
+      .N(N)
+  ) u_bound (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .busy_start_i           (queue_pop),
+      .layer_start_i          (cmd_layer_start_o),
+      .end_i                  (layer_end),
+      .abort_i                (cmd_abort_o),
+      .act_cmd_tile_fed_i     (act_cmd_tile_fed_i),
+      .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+      .vrd_take_i             (vrd_take),
+      .vrd_bank_i             (acc_cmd_vrd_bank_i),
+      .pass_start_i           (act_wgt_pass_start_i),
+      .bus_busy_i             (bus_busy),
+      .tile_pass_o            (tile_pass),
+      .stall_pass_o           (stall_pass)
   );
 
   mnt_cmd_errlog #(

@@ -5,6 +5,7 @@ module mnt_cmd_retry (
     drain_push_i,
     drain_entry_i,
     drain_full_o,
+    drain_empty_o,
     drain_pop_i,
     drain_entry_o,
     retry_push_i,
@@ -37,6 +38,7 @@ module mnt_cmd_retry (
   input wire drain_push_i;
   input wire [DRAIN_W-1:0] drain_entry_i;
   output wire drain_full_o;
+  output wire drain_empty_o;
   input wire drain_pop_i;
   output wire [DRAIN_W-1:0] drain_entry_o;
 
@@ -132,6 +134,7 @@ module mnt_cmd_retry (
   );
 
   assign drain_full_o = drain_level_q == DEPTH[CNT_W-1:0];
+  assign drain_empty_o = drain_level_q == {CNT_W{1'b0}};
   assign retry_valid_o = retry_head_q;
   assign retry_pending_o = retry_head_q || (retry_stored_q != {CNT_W{1'b0}});
 

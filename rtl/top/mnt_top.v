@@ -152,6 +152,8 @@ module mnt_top #(
   wire [PIX_CNT_W-1:0] cmd_act_job_pixels;
   wire cmd_act_job_bank;
   wire cmd_act_job_retry;
+  wire act_cmd_tile_fed;
+  wire act_cmd_tile_fed_bank;
 
   // pass handshake between feeder and weight loader
   wire act_wgt_req_valid;
@@ -333,6 +335,14 @@ module mnt_top #(
       .cmd_act_job_pixels_o       (cmd_act_job_pixels),
       .cmd_act_job_bank_o         (cmd_act_job_bank),
       .cmd_act_job_retry_o        (cmd_act_job_retry),
+      .act_cmd_tile_fed_i         (act_cmd_tile_fed),
+      .act_cmd_tile_fed_bank_i    (act_cmd_tile_fed_bank),
+      .act_wgt_pass_start_i       (act_wgt_pass_start),
+      .axi_arvalid_i              (axi_arvalid_o),
+      .axi_rvalid_i               (axi_rvalid_i),
+      .axi_awvalid_i              (axi_awvalid_o),
+      .axi_wvalid_i               (axi_wvalid_o),
+      .axi_bvalid_i               (axi_bvalid_i),
       .acc_cmd_vrd_valid_i        (acc_cmd_vrd_valid),
       .cmd_acc_vrd_ready_o        (cmd_acc_vrd_ready),
       .acc_cmd_vrd_bank_i         (acc_cmd_vrd_bank),
@@ -469,6 +479,8 @@ module mnt_top #(
       .cmd_act_job_pixels_i  (cmd_act_job_pixels),
       .cmd_act_job_bank_i    (cmd_act_job_bank),
       .cmd_act_job_retry_i   (cmd_act_job_retry),
+      .act_cmd_tile_fed_o    (act_cmd_tile_fed),
+      .act_cmd_tile_fed_bank_o(act_cmd_tile_fed_bank),
       .act_wgt_req_valid_o   (act_wgt_req_valid),
       .wgt_act_req_ready_i   (wgt_act_req_ready),
       .act_wgt_req_slot_o    (act_wgt_req_slot),
