@@ -585,8 +585,8 @@ bind mnt_cmd mnt_cmd_chk #(
     .log_push_kind(log_push_kind),
     .log_push_pixel(log_push_pixel),
     .log_push_syndrome(log_push_syndrome),
-    .retry_push(u_sched.retry_push),
-    .retry_stored(u_sched.u_retry.retry_stored_q),
+    .retry_push(u_bank.retry_push),
+    .retry_stored(u_bank.u_retry.retry_stored_q),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)
