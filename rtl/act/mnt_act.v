@@ -460,14 +460,14 @@ module mnt_act #(
       .act_arr_data_o(act_arr_data_o)
   );
 
-  assign act_wgt_pass_start_o = walk_pass_start;
-  assign act_arr_valid_o      = walk_valid;
-  assign act_arr_pass_first_o = walk_pass_first;
-  assign act_arr_tile_first_o = walk_tile_first;
-  assign act_arr_tile_last_o  = walk_tile_last;
-  assign act_arr_bank_o       = walk_bank;
-  assign act_arr_pixel_o      = walk_pixel;
-  assign act_arr_tag_o        = walk_tag;
+  assign act_wgt_pass_start_o    = walk_pass_start;
+  assign act_arr_valid_o         = walk_valid;
+  assign act_arr_pass_first_o    = walk_pass_first;
+  assign act_arr_tile_first_o    = walk_tile_first;
+  assign act_arr_tile_last_o     = walk_tile_last;
+  assign act_arr_bank_o          = walk_bank;
+  assign act_arr_pixel_o         = walk_pixel;
+  assign act_arr_tag_o           = walk_tag;
 
   // last pixel of a tile's last pass, arms the command processor's tile bound
   assign act_cmd_tile_fed_o      = walk_valid && walk_pass_last && walk_tile_last;

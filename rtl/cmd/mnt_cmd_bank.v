@@ -455,8 +455,7 @@ module mnt_cmd_bank (
   wire log_has_tile = !tmo_push || tmo_tile_q;
   wire [KG_W-1:0] bank_group = log_has_tile ? bank_group_q[log_bank] : {KG_W{1'b0}};
   wire [TILE_LOW_W-1:0] bank_tile = log_has_tile ? bank_tile_q[log_bank] : {TILE_LOW_W{1'b0}};
-  wire [LAYER_TILE_W-1:0] bank_index = log_has_tile ? bank_index_q[log_bank] :
-      {LAYER_TILE_W{1'b0}};
+  wire [LAYER_TILE_W-1:0] bank_index = log_has_tile ? bank_index_q[log_bank] : {LAYER_TILE_W{1'b0}};
   wire bank_second = log_has_tile && bank_retry_q[log_bank];
   wire [LOG_N-1:0] bank_lane = tmo_push ? {LOG_N{1'b0}} : vrd_lane_s1;
   wire [PIX_W-1:0] bank_pixel = tmo_push ? {PIX_W{1'b0}} : vrd_pixel_s1;

@@ -195,6 +195,12 @@ module mnt_cmd_sched (
       written_issued;
   wire [KG_W-1:0] released_next = released_q + 1'b1;
 
+  // a retry goes out only for a resident k-group, which a fault-free retry always has, so
+  // that a corrupted retry record can stall the layer but never compute with foreign weights
+  wire retry_ctx = retry_group[0];
+  wire retry_resident = ctx_used_q[retry_ctx] && ctx_wgt_q[retry_ctx] && ctx_param_q[retry_ctx] &&
+      (ctx_group_q[retry_ctx] == retry_group);
+
   // tile issue
   wire iss_ctx = iss_group_q[0];
   wire iss_ready = (iss_group_q != cfg_kg_i) && ctx_used_q[iss_ctx] && ctx_wgt_q[iss_ctx] &&
@@ -204,7 +210,7 @@ module mnt_cmd_sched (
   wire pick = !bank_free_i[0];
   wire job_open = !cmd_act_job_valid_o || act_cmd_job_ready_i;
   wire job_ok = job_open && (|bank_free_i) && issue_ok;
-  wire retry_go = job_ok && retry_valid_i;
+  wire retry_go = job_ok && retry_valid_i && retry_resident;
   wire new_go = job_ok && !retry_pending_i && !retry_push_i && iss_ready;
 
   // origin of the next tile, 8N pixels on in raster order
@@ -374,12 +380,7 @@ module mnt_cmd_sched (
 
   // record of the issued tile for its bank
   wire [TILE_W-1:0] new_entry = {
-    iss_group_q,
-    iss_tile_q[TILE_LOW_W-1:0],
-    iss_index_q,
-    iss_oy_q,
-    iss_ox_q,
-    iss_pixels
+    iss_group_q, iss_tile_q[TILE_LOW_W-1:0], iss_index_q, iss_oy_q, iss_ox_q, iss_pixels
   };
 
   // the layer is done once every k-group is released and every tile has left the scheduler
