@@ -25,13 +25,19 @@ module fv_cmd_sched (
     input logic bank_free_i,
     input logic complete_i,
     input logic complete_fault_i,
-    input logic [5:0] fault_pixel_i
+    input logic [5:0] fault_pixel_i,
+    input logic fed_i,
+    input logic fed_bank_i,
+    input logic pass_start_i,
+    input logic bus_busy_i
 );
 
   localparam int RETRY_WAIT_MAX = 2;
   localparam int RETRY_DEPTH = 8;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_SLOTS = 8;
+  localparam int TILE_LIMIT = 3;
+  localparam int STALL_LIMIT = 5;
 
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] FEED = 2'd1;
@@ -80,8 +86,10 @@ module fv_cmd_sched (
   logic written;
   logic drain_fault;
 
-  mnt_cmd_sched #(
-      .N(8)
+  fv_cmd_sched_units #(
+      .N(8),
+      .TILE_LIMIT(TILE_LIMIT),
+      .STALL_LIMIT(STALL_LIMIT)
   ) dut (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -115,6 +123,10 @@ module fv_cmd_sched (
       .cmd_act_job_pixels_o    (job_pixels),
       .cmd_act_job_bank_o      (job_bank),
       .cmd_act_job_retry_o     (job_retry),
+      .act_cmd_tile_fed_i      (fed_i),
+      .act_cmd_tile_fed_bank_i (fed_bank_i),
+      .pass_start_i            (pass_start_i),
+      .bus_busy_i              (bus_busy_i),
       .acc_cmd_vrd_valid_i     (vrd_valid_i),
       .cmd_acc_vrd_ready_o     (vrd_ready),
       .acc_cmd_vrd_bank_i      (vrd_bank),
@@ -171,7 +183,9 @@ module fv_cmd_sched (
   logic [6:0] step_rows_q;
   logic [9:0] step_cols_q;
   logic abort_q;
+  logic fail_q;
   always_ff @(posedge clk_i) begin
+    fail_q <= !init_q && fail;
     cfg_layer_q <= cfg_layer_i;
     cfg_raw_q <= cfg_raw_i;
     cfg_kg_q <= cfg_kg_i;
@@ -192,6 +206,9 @@ module fv_cmd_sched (
       assume (tiles_last_i == tiles_last_q && last_pixels_i == last_pixels_q);
       assume (step_rows_i == step_rows_q && step_cols_i == step_cols_q);
       if (abort_q) assume (abort_i);
+
+      // the command processor aborts in the cycle after a failure
+      if (fail_q) assume (abort_i);
     end
     if (init_q || layer_start) assume (!abort_i);
   end
@@ -201,6 +218,7 @@ module fv_cmd_sched (
   wire drain_take = drain_valid && drain_ready_i;
   wire wgt_take = wgt_valid && wgt_ready_i;
   wire param_take = param_valid && param_ready_i;
+  wire bound_passed = ((|dut.tile_pass) || dut.stall_pass) && !abort_i;
 
   // loads complete in request order
   logic [2:0] wgt_open_q;
@@ -427,11 +445,78 @@ module fv_cmd_sched (
                               job_ox == retry_ox_q[retry_rd_q] && job_pixels == retry_pixels_q[retry_rd_q]);
       end
       retry_first: assert (!(job_new && !job_retry && retry_owed));
-      uncorrectable: assert (fail == (seen_uncorr || fault_uncorr));
+      uncorrectable: assert (fail == (seen_uncorr || fault_uncorr || bound_passed));
       one_failure: assert (!((seen_q && !abort_i && seen_fail) && fault_act));
 
       // a pending retry is issued as soon as a bank and the job port are free
       retry_progress: assert (retry_wait_q <= RETRY_WAIT_MAX);
+    end
+  end
+
+  // reference of the progress bounds: the age of each fed tile without a verdict, and the
+  // length of the current stretch without a pass start, a verdict or bus activity
+  logic [1:0] tile_armed_q;
+  logic [3:0] tile_age_q[2];
+  logic [1:0] tile_expired_q;
+  logic [3:0] stall_run_q;
+  logic stall_due_q;
+  wire stall_counted = started_q && !abort_i && !pass_start_i && !vrd_take && !bus_busy_i;
+  wire [3:0] stall_run = stall_counted ? stall_run_q + 1'b1 : 4'd0;
+  wire timeout_push = log_push && log_kind == 3'd6;
+  wire verdict_push = seen_q && (seen_kind_q != 3'd0 || tile_retry_q[seen_bank_q]);
+  logic log_owed_q;
+  logic [1:0] bound_age_q;
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_armed_q <= '0;
+      tile_expired_q <= '0;
+      tile_age_q[0] <= '0;
+      tile_age_q[1] <= '0;
+      stall_run_q <= '0;
+      stall_due_q <= 1'b0;
+      log_owed_q <= 1'b0;
+      bound_age_q <= '0;
+      settle_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        tile_expired_q[b] <= !layer_start && !abort_i && tile_armed_q[b] && tile_age_q[b] == 4'(TILE_LIMIT) &&
+            !(vrd_take && vrd_bank == b);
+        if (layer_start || abort_i) begin
+          tile_armed_q[b] <= 1'b0;
+        end else if (fed_i && fed_bank_i == b) begin
+          tile_armed_q[b] <= 1'b1;
+          tile_age_q[b] <= 4'd1;
+        end else if ((vrd_take && vrd_bank == b) || tile_age_q[b] == 4'(TILE_LIMIT)) begin
+          tile_armed_q[b] <= 1'b0;
+        end else if (tile_armed_q[b]) begin
+          tile_age_q[b] <= tile_age_q[b] + 1'b1;
+        end
+      end
+      stall_run_q <= (stall_run >= 4'(STALL_LIMIT)) ? 4'd0 : stall_run;
+      stall_due_q <= stall_run == 4'(STALL_LIMIT);
+      if (bound_passed) log_owed_q <= 1'b1;
+      else if (timeout_push) log_owed_q <= 1'b0;
+      if (bound_passed) bound_age_q <= 2'd1;
+      else if (bound_age_q != 0 && bound_age_q != 2'd2) bound_age_q <= bound_age_q + 1'b1;
+      if (vrd_take || complete_i) settle_q <= '0;
+      else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      // a bound is passed exactly when its count is reached, never while verdicts come in time
+      bound_tile: assert (dut.tile_pass == tile_expired_q);
+      bound_stall: assert (dut.stall_pass == stall_due_q);
+
+      // a passed bound fails the layer, is logged in the first cycle without a verdict entry,
+      // and leaves the scheduler quiet once no verdict or drain is left to take
+      bound_fail: assert (!bound_passed || fail);
+      bound_log: assert (!(log_owed_q && !verdict_push) || timeout_push);
+      bound_log_owed: assert (!timeout_push || log_owed_q);
+      bound_end: assert (!(bound_age_q == 2'd2 && settle_q == 2'd3) || quiet);
     end
   end
 
@@ -447,8 +532,8 @@ module fv_cmd_sched (
         (out_live >= 3'd2 && out_bank_q[3'(out_free_q + 3'd1)] == b);
     always_comb begin
       if (!init_q) begin
-        helper_owner: assert (job_lag ? (owner_q[b] == FREE && dut.bank_state_q[b] == FEED) :
-                              owner_q[b] == dut.bank_state_q[b]);
+        helper_owner: assert (job_lag ? (owner_q[b] == FREE && dut.u_bank.bank_state_q[b] == FEED) :
+                              owner_q[b] == dut.u_bank.bank_state_q[b]);
         helper_fed: assert (!fed || owner_q[b] == FEED || (seen_q && seen_bank_q == b));
         helper_freeing: assert (!freeing || owner_q[b] == OUT);
         helper_out_place: assert (owner_q[b] != OUT || freeing);
@@ -461,28 +546,28 @@ module fv_cmd_sched (
   end
   always_comb begin
     if (!init_q) begin
-      helper_seen: assert (seen_q == dut.vrd_valid_s1 && (!seen_q || (seen_bank_q == dut.vrd_bank_s1 &&
-                           seen_kind_q == dut.vrd_kind_s1)));
+      helper_seen: assert (seen_q == dut.u_bank.vrd_valid_s1 && (!seen_q || (seen_bank_q == dut.u_bank.vrd_bank_s1 &&
+                           seen_kind_q == dut.u_bank.vrd_kind_s1)));
       helper_feed_distinct: assert (feed_cnt_q != 2 || feed_bank_q[0] != feed_bank_q[1]);
       helper_out_distinct: assert (out_live != 3'd2 || out_bank_q[out_free_q] != out_bank_q[3'(out_free_q + 3'd1)]);
       helper_seen_fed: assert (!seen_q || owner_q[seen_bank_q] == FEED);
-      helper_wait: assert (!dut.drain_wait_q || owner_q[dut.drain_wait_bank_q] == KEPT);
+      helper_wait: assert (!dut.u_bank.drain_wait_q || owner_q[dut.u_bank.drain_wait_bank_q] == KEPT);
       helper_drain: assert (!drain_valid || owner_q[drain_bank] == KEPT);
-      helper_drain_other: assert (!(dut.drain_wait_q && drain_valid) || dut.drain_wait_bank_q != drain_bank);
+      helper_drain_other: assert (!(dut.u_bank.drain_wait_q && drain_valid) || dut.u_bank.drain_wait_bank_q != drain_bank);
       helper_job: assert (!job_valid || job_new || owner_q[job_bank] == FEED);
       helper_counts: assert (feed_cnt_q <= 2 && out_live <= 3'd2 && 3'(out_wr_q - out_done_q) <= 3'd4 &&
                              4'(3'(out_free_q - out_done_q)) + 4'(out_live) == 4'(3'(out_wr_q - out_done_q)));
-      helper_run: assert (dut.run_q == started_q && (!abort_q || abort_i));
+      helper_run: assert (dut.u_sched.run_q == started_q && (!abort_q || abort_i));
     end
   end
 
   // records of tiles in the banks, the drained tiles and the retries
-  wire [2:0] retry_dut_wr = dut.u_retry.retry_wr_q;
-  wire [2:0] retry_dut_rd = dut.u_retry.retry_rd_q;
-  wire retry_dut_head = dut.u_retry.retry_head_q;
-  wire [4:0] retry_dut_cnt = 5'(dut.u_retry.retry_stored_q) + 5'(retry_dut_head);
-  wire [67:0] retry_head_entry = dut.u_retry.u_retry_ram.rdata_q;
-  wire [69:0] done_entry = dut.u_retry.u_drain_ram.rdata_q;
+  wire [2:0] retry_dut_wr = dut.u_bank.u_retry.retry_wr_q;
+  wire [2:0] retry_dut_rd = dut.u_bank.u_retry.retry_rd_q;
+  wire retry_dut_head = dut.u_bank.u_retry.retry_head_q;
+  wire [4:0] retry_dut_cnt = 5'(dut.u_bank.u_retry.retry_stored_q) + 5'(retry_dut_head);
+  wire [67:0] retry_head_entry = dut.u_bank.u_retry.u_retry_ram.rdata_q;
+  wire [69:0] done_entry = dut.u_bank.u_retry.u_drain_ram.rdata_q;
   wire [2:0] out_used = out_wr_q - out_done_q;
 
   function automatic logic same_tile(input logic [67:0] entry, input logic [8:0] group, input logic [9:0] oy,
@@ -493,9 +578,9 @@ module fv_cmd_sched (
   for (genvar b = 0; b < 2; b++) begin : g_record
     always_comb begin
       if (!init_q && owner_q[b] != FREE) begin
-        helper_record: assert (tile_group_q[b] == dut.bank_group_q[b] && tile_oy_q[b] == dut.bank_oy_q[b] &&
-                               tile_ox_q[b] == dut.bank_ox_q[b] && tile_pixels_q[b] == dut.bank_pixels_q[b] &&
-                               tile_retry_q[b] == dut.bank_retry_q[b]);
+        helper_record: assert (tile_group_q[b] == dut.u_bank.bank_group_q[b] && tile_oy_q[b] == dut.u_bank.bank_oy_q[b] &&
+                               tile_ox_q[b] == dut.u_bank.bank_ox_q[b] && tile_pixels_q[b] == dut.u_bank.bank_pixels_q[b] &&
+                               tile_retry_q[b] == dut.u_bank.bank_retry_q[b]);
       end
     end
   end
@@ -503,10 +588,10 @@ module fv_cmd_sched (
   for (genvar slot = 0; slot < 8; slot++) begin : g_slot
     wire retry_live = 3'(slot - retry_rd_q) < 3'(retry_cnt_q) || retry_cnt_q >= 4'd8;
     wire out_live_slot = 3'(slot - out_done_q) < out_used;
-    wire [69:0] drain_word = dut.u_retry.u_drain_ram.mem[slot];
+    wire [69:0] drain_word = dut.u_bank.u_retry.u_drain_ram.mem[slot];
     always_comb begin
       if (!init_q && retry_live) begin
-        helper_retry_entry: assert (same_tile(dut.u_retry.u_retry_ram.mem[slot], retry_group_q[slot],
+        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_ram.mem[slot], retry_group_q[slot],
                                               retry_oy_q[slot], retry_ox_q[slot], retry_pixels_q[slot]));
       end
       if (!init_q && out_live_slot) begin
@@ -518,21 +603,21 @@ module fv_cmd_sched (
 
   always_comb begin
     if (!init_q) begin
-      helper_job_record: assert (!job_valid || (job_kgroup == dut.bank_group_q[job_bank] &&
-                                 job_oy == dut.bank_oy_q[job_bank] && job_ox == dut.bank_ox_q[job_bank] &&
-                                 job_pixels == dut.bank_pixels_q[job_bank] &&
-                                 job_retry == dut.bank_retry_q[job_bank]));
-      helper_drain_ptrs: assert (dut.u_retry.drain_wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
-                                 dut.u_retry.drain_rd_q == 3'(out_done_q - 3'(dut.complete_s1)) &&
-                                 5'(dut.u_retry.drain_level_q) == 5'(out_used) + 5'(drain_valid) +
-                                 5'(dut.complete_s1));
-      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_retry.u_drain_ram.mem[out_wr_q][67:0],
+      helper_job_record: assert (!job_valid || (job_kgroup == dut.u_bank.bank_group_q[job_bank] &&
+                                 job_oy == dut.u_bank.bank_oy_q[job_bank] && job_ox == dut.u_bank.bank_ox_q[job_bank] &&
+                                 job_pixels == dut.u_bank.bank_pixels_q[job_bank] &&
+                                 job_retry == dut.u_bank.bank_retry_q[job_bank]));
+      helper_drain_ptrs: assert (dut.u_bank.u_retry.drain_wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
+                                 dut.u_bank.u_retry.drain_rd_q == 3'(out_done_q - 3'(dut.u_bank.complete_s1)) &&
+                                 5'(dut.u_bank.u_retry.drain_level_q) == 5'(out_used) + 5'(drain_valid) +
+                                 5'(dut.u_bank.complete_s1));
+      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q][67:0],
                                  tile_group_q[drain_bank], tile_oy_q[drain_bank], tile_ox_q[drain_bank],
                                  tile_pixels_q[drain_bank]) &&
-                                 dut.u_retry.u_drain_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
-      helper_complete: assert (dut.complete_s1 == done_stage_q[0] && dut.complete_s2 == done_stage_q[1] &&
-                               dut.complete_fault_s1 == (fault_q[0] && !abort_q) &&
-                               dut.complete_fault_s2 == (fault_q[1] && !abort_q) &&
+                                 dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
+      helper_complete: assert (dut.u_bank.complete_s1 == done_stage_q[0] && dut.u_bank.complete_s2 == done_stage_q[1] &&
+                               dut.u_bank.complete_fault_s1 == (fault_q[0] && !abort_q) &&
+                               dut.u_bank.complete_fault_s2 == (fault_q[1] && !abort_q) &&
                                (!fault_q[0] || done_stage_q[0]) && (!fault_q[1] || done_stage_q[1]));
       helper_done_entry: assert (!done_stage_q[1] || (same_tile(done_entry[67:0], out_group_q[fault_slot],
                                  out_oy_q[fault_slot], out_ox_q[fault_slot], out_pixels_q[fault_slot]) &&
@@ -547,9 +632,76 @@ module fv_cmd_sched (
                                  5'(retry_cnt_q) == retry_dut_cnt + 5'(retry_issue) &&
                                  3'(retry_rd_q + 3'(retry_issue)) == 3'(retry_dut_rd - 3'(retry_dut_head)));
       helper_retry_head: assert (!retry_dut_head || retry_head_entry ==
-                                 dut.u_retry.u_retry_ram.mem[3'(retry_dut_rd - 3'd1)]);
+                                 dut.u_bank.u_retry.u_retry_ram.mem[3'(retry_dut_rd - 3'd1)]);
       helper_retry_wait: assert (retry_wait_q == 0 || retry_dut_head || retry_issue);
       helper_retry_due: assert (retry_wait_q < 2 || retry_issue);
+    end
+  end
+  // the bound counters follow the reference ages
+  for (genvar b = 0; b < 2; b++) begin : g_bound
+    always_comb begin
+      if (!init_q) begin
+        helper_tile_armed: assert (tile_armed_q[b] == dut.u_bound.tile_armed_q[b] &&
+                                   (!tile_armed_q[b] || (4'(dut.u_bound.tile_count_q[b]) == tile_age_q[b] &&
+                                   tile_age_q[b] != 0 && tile_age_q[b] <= 4'(TILE_LIMIT))));
+      end
+    end
+  end
+  always_comb begin
+    if (!init_q) begin
+      helper_stall: assert (4'(dut.u_bound.stall_count_q) == stall_run_q && stall_run_q < 4'(STALL_LIMIT) &&
+                            dut.u_bound.live_q == started_q);
+      helper_log_owed: assert (dut.u_bank.tmo_wait_q == log_owed_q);
+      helper_bound_age: assert (bound_age_q == 0 || abort_q || bound_age_q == 2'd1);
+    end
+  end
+  // every tile of a k-group is unissued, held in a record or written, and a k-group with a
+  // tile in a record is resident, so a retry always finds its weights
+  function automatic logic in_group(input logic [8:0] group, input logic [8:0] other, input logic stray);
+    return stray ? other >= cfg_kg_q : other == group;
+  endfunction
+
+  function automatic logic [4:0] live_tiles(input logic [8:0] group, input logic stray);
+    logic [4:0] count;
+    count = 5'(job_new && !job_retry && in_group(group, job_kgroup, stray));
+    for (int b = 0; b < 2; b++) begin
+      count += 5'((owner_q[b] == FEED || owner_q[b] == KEPT) && in_group(group, tile_group_q[b], stray));
+    end
+    for (int slot = 0; slot < 8; slot++) begin
+      count += 5'(3'(slot - out_done_q) < out_used && in_group(group, out_group_q[slot], stray));
+      count += 5'((3'(slot - retry_rd_q) < 3'(retry_cnt_q) || retry_cnt_q >= 4'd8) &&
+                  in_group(group, retry_group_q[slot], stray));
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      count += 5'(fault_q[stage] && in_group(group, out_group_q[fault_slot_q[stage]], stray));
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    if (!init_q) begin
+      helper_group_range: assert (live_tiles(9'd0, 1'b1) == 0);
+      helper_issue_range: assert (dut.u_sched.iss_tile_q <= tiles_last_q && dut.u_sched.iss_group_q <= cfg_kg_q &&
+                                  (dut.u_sched.iss_group_q != cfg_kg_q || dut.u_sched.iss_tile_q == 0));
+    end
+  end
+
+  for (genvar g = 0; g < 3; g++) begin : g_group
+    wire ctx = 1'(g);
+    wire resident = dut.u_sched.ctx_used_q[ctx] && dut.u_sched.ctx_group_q[ctx] == 9'(g);
+    wire loaded = resident && dut.u_sched.ctx_wgt_q[ctx] && dut.u_sched.ctx_param_q[ctx];
+    wire [4:0] live = live_tiles(9'(g), 1'b0);
+    wire [3:0] unissued = (dut.u_sched.iss_group_q > 9'(g)) ? 4'd0 :
+        (dut.u_sched.iss_group_q == 9'(g)) ? 4'(tiles_last_q) + 4'd1 - 4'(dut.u_sched.iss_tile_q) :
+        4'(tiles_last_q) + 4'd1;
+    always_comb begin
+      if (!init_q && started_q && 9'(g) < cfg_kg_q) begin
+        helper_group_count: assert (!resident || (dut.u_sched.ctx_written_q[ctx] <= tiles_last_q &&
+                                    14'(dut.u_sched.ctx_written_q[ctx]) + 14'(live) + 14'(unissued) <=
+                                    14'(tiles_last_q) + 14'd1));
+        helper_group_resident: assert (live == 0 || loaded);
+        helper_group_issue: assert (!(dut.u_sched.iss_group_q == 9'(g) && dut.u_sched.iss_tile_q != 0) || loaded);
+      end
     end
   end
 `endif
@@ -560,8 +712,10 @@ module fv_cmd_sched (
       reach_drain: cover (drain_new);
       reach_retry: cover (retry_issue);
       reach_fault_retry: cover (retry_issue && retry_cnt_q == 2);
-      reach_uncorrectable: cover (fail);
+      reach_uncorrectable: cover (seen_uncorr);
       reach_fault_uncorrectable: cover (fault_uncorr);
+      reach_tile_bound: cover (bound_passed && (|dut.tile_pass));
+      reach_stall_bound: cover (bound_passed && dut.stall_pass);
     end
   end
 

@@ -98,7 +98,8 @@ module sim_cmd_sched;
   logic [17:0] log_pixel;
   logic [31:0] log_syndrome;
 
-  mnt_cmd_sched #(
+  // the progress bounds are proved in the harness, here they are kept quiet
+  fv_cmd_sched_units #(
       .N(8)
   ) dut (
       .clk_i                      (clk),
@@ -133,6 +134,10 @@ module sim_cmd_sched;
       .cmd_act_job_pixels_o       (job_pixels),
       .cmd_act_job_bank_o         (job_bank),
       .cmd_act_job_retry_o        (job_retry),
+      .act_cmd_tile_fed_i         (1'b0),
+      .act_cmd_tile_fed_bank_i    (1'b0),
+      .pass_start_i               (1'b0),
+      .bus_busy_i                 (1'b1),
       .acc_cmd_vrd_valid_i        (vrd_valid),
       .cmd_acc_vrd_ready_o        (vrd_ready),
       .acc_cmd_vrd_bank_i         (vrd_bank),
