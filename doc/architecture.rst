@@ -71,7 +71,7 @@ Units
      - Job
    * - Command processor
      - ``mnt_cmd``
-     - APB registers, descriptor queue, descriptor fetch and validation, loop nest, bank allocation, retry, layer status, interrupt, fault output, error log, counters
+     - APB registers, descriptor queue, descriptor fetch and validation, loop nest, bank allocation, retry, progress bounds, layer status, interrupt, fault output, error log, counters
    * - DMA
      - ``mnt_dma``
      - AXI4 master with four read clients and one write client, bursts split at 16 beats and 4 KiB, error capture
@@ -116,9 +116,24 @@ Layer control
 Progress bounds
 ~~~~~~~~~~~~~~~
 
-The command processor keeps the two progress bounds of the interface specification. The feeder pulses ``act_cmd_tile_fed`` with the bank in the cycle in which it presents the last pixel of a tile's last pass, which arms the tile bound of that bank, and the verdict of the bank disarms it. The stall bound counts cycles in which no pass starts, no verdict is taken and the DMA reports no activity on any AXI channel and nothing outstanding. A passed bound ends the layer through the clean abort with code UNCORRECTABLE and a TIMEOUT entry in the error log.
+The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank, and a verdict taken for the bank disarms it. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
+
+A passed bound fails the layer like a second failing verdict, so the clean abort starts in the next cycle with code UNCORRECTABLE and ``fault_o`` rises. The TIMEOUT entry is appended in the first cycle in which no verdict or drain-fault entry is pushed, and the layer end waits for it. The entry takes the tile index, k-group and retry bit from the bank table: the bank whose bound was passed, or for the stall bound the bank that was given its tile first among those still being fed. The tile is never drained, because a drain is issued only outside an abort.
+
+Neither bound is reached by a fault-free layer, for these reasons (numbers at N = 32).
+
+* Tile bound. After the last pixel of a tile, the array ends the tile ``ARR_OUT_LAT`` + N + 1 = 67 cycles later. The input sums reach the row checker within ``ISUM_MAX_LAT`` = 36 cycles, the row checker may still hold the previous pass for up to ``RCK_MAX_LAT`` = 48 cycles, and the row reference follows within another 48. The weight loader serves row-checker reads ahead of its commits, so no weight load on the bus can delay them, and a shadow load delays them by at most N cycles. The verdict follows within ``VERDICT_MAX_LAT`` = 48 cycles, plus one more such time when the other bank's verdict is being decided, and the command processor takes a verdict in every cycle except the one after a drain fault. The sum is below 300 cycles, well under ``TILE_VERDICT_MAX`` = 1024, and none of it waits on the bus.
+* Stall bound. Every wait that is not on the bus is short. Descriptor validation takes ``PIX_W`` + 2 cycles. A weight load ends with the filter build and commit of at most two bursts in the landing buffer, under 64 cycles. A pass starts N + ``ARR_SH_LAT`` + 1 cycles after its weight request at most, unless its scratchpad rows or the previous verdict are awaited, and the rows are on the bus. Two pass starts of a tile are at most one pass of 8N pixels plus a shadow load apart, and a tile's last pass waits at most for the previous tile's verdict, which the tile bound above limits to 300 cycles. The output stage presents a write burst once 16 beats are buffered, and the layer's last write response ends the layer within a few cycles. The longest such stretch is below 700 cycles, under ``LAYER_STALL_MAX`` = 4096.
+
+Measured in simulation, the largest counts were 77 (tile) and 255 (stall) for the 3 × 3 layer of ``top_util_3x3s1_n32``, and 29 and 73 for the random layers of ``top_random_n8``.
 
 The clean abort must end even when a single upset has corrupted a unit's control state. Under ``cmd_abort`` every unit other than the DMA therefore reports idle no later than ``ABORT_IDLE_MAX`` cycles after the later of the abort's rise and ``dma_idle``, whatever its records, counters and flags hold. No idle report depends on a count or a record that an upset can leave non-zero: once the unit's pipelines are empty of issued work, its in-flight records are cleared.
+
+The command processor itself ends an aborted layer once every unit reports idle and its own verdict and completion stages are empty, which takes at most 3 cycles after the last verdict or drain completion. No record of the scheduler enters that condition. An upset of the scheduler's records can stop the issue of work, but can neither end a layer early nor let a tile be computed with weights of another k-group.
+
+* A bank left owned, a retry or drain record count that never empties, or a written-tile count that never reaches its k-group's tile count stops new jobs, drains or releases, and the stall bound then ends the layer as UNCORRECTABLE.
+* The layer is done only when every tile has been issued and the bank table, the drain records and the retry records are empty. A k-group is released only after all of its tiles have been issued. A count that runs ahead therefore delays the end instead of leaving a tile unwritten.
+* A retry job is issued only while its k-group is resident, which a fault-free retry always is. A corrupted retry record therefore stalls the layer instead of computing a tile with the weights of another k-group.
 
 DMA clients
 ~~~~~~~~~~~
@@ -198,7 +213,7 @@ A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and 
 
 Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes are summed in an adder tree with one level per stage, the checksum lane is subtracted, and the pixel fails when the difference d is not zero modulo 2^32. The result is known log2 N + 2 cycles after the read data, and a beat enters the write buffer only together with the result of its pixel. The INT8 requantization takes longer than the re-check, and raw beats are delayed by log2 N cycles to meet it. From the first failing pixel of a tile on, no beat of the tile is buffered, the tile's remaining write requests are dropped with the beats already buffered for them, and the requests the DMA has already taken complete normally. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
 
-The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. A drain fault during an abort is dropped.
+The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
 
 Bank ownership
 ~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again, and DR-20 to DR-22 from the work on the progress bounds.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +107,18 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A value whose bank disagrees with the pass record is not presented to the accumulator, and the record's bank is flagged.
      - ``fault_side_bank_early_n8``, ``fault_side_bank_early_n32``
+   * - DR-20
+     - A control event is lost inside the engine, for example the tile end of one bank, and no verdict ever comes. The layer waits with STATUS.BUSY high until software resets the block, and ``fault_o`` never rises.
+     - serious
+     - The command processor keeps the tile bound from the last pixel of each tile to its verdict and the stall bound over cycles without progress. A passed bound logs a TIMEOUT entry and ends the layer as uncorrectable through the clean abort.
+     - bound checker and formal job ``cmd_sched`` (properties ``bound_*``). The top-level tests of the bounds do not exist yet.
+   * - DR-21
+     - The written-tile count of a k-group flips. A count that has passed the k-group's tile count never matches it again, so the k-group is never released and the layer waits forever. A count that is one ahead releases the k-group one tile early, and for the last k-group the scheduler reports the layer done while a tile is still in flight, so that only the units' idle reports stand between the layer and an OK end.
+     - serious
+     - The layer is done only when every tile has been issued and the bank table, the drain records and the retry records are empty, and a k-group is released only after all of its tiles have been issued. The upset then stops the layer, and the stall bound ends it as uncorrectable.
+     - formal job ``cmd_sched`` (helpers on the tile count of each k-group) and ``sim_cmd_sched`` (``layer_done``). No top-level test plants this upset yet.
+   * - DR-22
+     - The pending-retry count flips from 0 to 1 after the retry's k-group has been released. The stale retry record goes out as a job, the tile is computed with the weights of the k-group now in those slots, every check passes because the checksums follow the same weights, and wrong data is written at the old tile's place.
+     - serious
+     - A retry job is issued only while its k-group is resident. A corrupted record then stalls the layer, and the stall bound ends it as uncorrectable.
+     - formal job ``cmd_sched`` (``retry_progress`` with the residency helpers). No top-level test plants this upset yet.

@@ -432,7 +432,7 @@ Progress bounds
 
 Two bounds make sure that a control event lost inside the engine never leaves a layer running without end.
 
-* Tile bound. The bound of a tile starts in the cycle after the feeder presents the last pixel of the tile's last pass to the array. When no verdict of that tile has been taken ``TILE_VERDICT_MAX`` = 1024 cycles later, the bound is passed. A verdict taken in the cycle in which the count reaches 1024 is in time.
+* Tile bound. The bound of a tile starts in the cycle after the feeder presents the last pixel of the tile's last pass to the array. When no verdict of that tile has been taken ``TILE_VERDICT_MAX`` = 1024 cycles later, the bound is passed. A verdict taken in the cycle in which the count reaches 1024 is in time. Like the stall bound, the tile bound is not kept while the layer is ending through the clean abort.
 * Stall bound. While a layer runs and is not ending through the clean abort, the engine counts the consecutive cycles in which no pass starts, no verdict is taken, no AXI valid output or input is high and no AXI transaction is outstanding. When the count reaches ``LAYER_STALL_MAX`` = 4096, the bound is passed.
 
 A fault-free layer never passes either bound, whatever the memory latency and backpressure. When a bound is passed, the layer ends through the clean abort with code UNCORRECTABLE: ``fault_o`` rises, an error-log entry of kind TIMEOUT is appended, and the tile in question is never written. The tile is not retried. A lost control event leaves the in-flight records of the units in a state that cannot be trusted for a second attempt, and only the clean abort brings every unit back to a known idle state. Every output byte written before the end is correct.
