@@ -37,6 +37,8 @@ module mnt_act #(
     cmd_act_job_pixels_i,
     cmd_act_job_bank_i,
     cmd_act_job_retry_i,
+    act_cmd_tile_fed_o,
+    act_cmd_tile_fed_bank_o,
     act_wgt_req_valid_o,
     wgt_act_req_ready_i,
     act_wgt_req_slot_o,
@@ -128,6 +130,8 @@ module mnt_act #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire cmd_act_job_retry_i;
   /* verilator lint_on UNUSEDSIGNAL */
+  output wire act_cmd_tile_fed_o;
+  output wire act_cmd_tile_fed_bank_o;
   output wire act_wgt_req_valid_o;
   input wire wgt_act_req_ready_i;
   output wire [SLOT_W-1:0] act_wgt_req_slot_o;
@@ -456,14 +460,18 @@ module mnt_act #(
       .act_arr_data_o(act_arr_data_o)
   );
 
-  assign act_wgt_pass_start_o = walk_pass_start;
-  assign act_arr_valid_o      = walk_valid;
-  assign act_arr_pass_first_o = walk_pass_first;
-  assign act_arr_tile_first_o = walk_tile_first;
-  assign act_arr_tile_last_o  = walk_tile_last;
-  assign act_arr_bank_o       = walk_bank;
-  assign act_arr_pixel_o      = walk_pixel;
-  assign act_arr_tag_o        = walk_tag;
+  assign act_wgt_pass_start_o    = walk_pass_start;
+  assign act_arr_valid_o         = walk_valid;
+  assign act_arr_pass_first_o    = walk_pass_first;
+  assign act_arr_tile_first_o    = walk_tile_first;
+  assign act_arr_tile_last_o     = walk_tile_last;
+  assign act_arr_bank_o          = walk_bank;
+  assign act_arr_pixel_o         = walk_pixel;
+  assign act_arr_tag_o           = walk_tag;
+
+  // last pixel of a tile's last pass, arms the command processor's tile bound
+  assign act_cmd_tile_fed_o      = walk_valid && walk_pass_last && walk_tile_last;
+  assign act_cmd_tile_fed_bank_o = walk_bank;
 
   // row sums from the skewed bytes, pass totals from the word before the skew
   mnt_act_isum #(
