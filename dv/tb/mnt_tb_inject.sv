@@ -170,4 +170,116 @@ module mnt_tb_inject #(
     endcase
 
   `undef MNT_TOUCH
+
+  // a checker-fault flag of one bank for one cycle, on the wires into the accumulator. Called
+  // after a falling edge, so the flag is captured at exactly one rising edge.
+  task automatic checker_flag(bit from_array, bit bank);
+    logic [CHK_SRC_W-1:0] source;
+    source = '0;
+    source[CHK_SRC_SIDEBAND] = 1'b1;
+    if (from_array) begin
+      force tb.dut.arr_acc_fault_valid = 1'b1;
+      force tb.dut.arr_acc_fault_bank = bank;
+      force tb.dut.arr_acc_fault_src = source;
+    end else begin
+      force tb.dut.wgt_acc_fault_valid = 1'b1;
+      force tb.dut.wgt_acc_fault_bank = bank;
+    end
+    @(negedge tb.clk);
+    if (from_array) begin
+      release tb.dut.arr_acc_fault_valid;
+      release tb.dut.arr_acc_fault_bank;
+      release tb.dut.arr_acc_fault_src;
+    end else begin
+      release tb.dut.wgt_acc_fault_valid;
+      release tb.dut.wgt_acc_fault_bank;
+    end
+  endtask
+
+  // the tile end from the array's record, held low
+  task automatic hold_tile_end(bit on);
+    if (on) force tb.dut.arr_acc_end_valid = 1'b0;
+    else release tb.dut.arr_acc_end_valid;
+  endtask
+
+  // shadow ready of the weight loader, held low
+  task automatic hold_shadow_ready(bit on);
+    if (on) force tb.dut.wgt_act_shadow_ready = 1'b0;
+    else release tb.dut.wgt_act_shadow_ready;
+  endtask
+
+  // The array's own record of the passes in flight. Every name of it is in this block, so that
+  // a change of the record's structure is made here alone. Entries are {bank, tile first, tile
+  // last, tag[1:0]}.
+  localparam int RECORD_VALID = 0;
+  localparam int RECORD_FIRST = 1;
+  localparam int RECORD_ENTRY = 2;
+  localparam int RECORD_WR_PTR = 3;
+  localparam int RECORD_HEAD_PTR = 4;
+  localparam int RECORD_RD_PTR = 5;
+  localparam int RECORD_PIXEL = 6;
+  localparam int RECORD_FIELDS = 7;
+  localparam int RECORD_ENTRY_BANK = 4;
+  localparam int RECORD_ENTRY_TILE_FIRST = 3;
+  localparam int RECORD_ENTRY_TILE_LAST = 2;
+
+  `define MNT_RECORD(target) \
+    begin \
+      old = 128'(target); \
+      bits = $bits(target); \
+      if (bit_index >= 0 && bit_index < bits) begin \
+        now = old ^ (128'h1 << bit_index); \
+        target = now; \
+        ok = 1'b1; \
+      end \
+    end
+
+  function automatic int record_depth();
+    return $size(tb.dut.u_array.u_side.rec_q);
+  endfunction
+
+  function automatic int record_width(int field);
+    case (field)
+      RECORD_VALID: return $bits(tb.dut.u_array.u_side.exp_valid_q);
+      RECORD_FIRST: return $bits(tb.dut.u_array.u_side.exp_first_q);
+      RECORD_ENTRY: return $bits(tb.dut.u_array.u_side.rec_q[0]);
+      RECORD_WR_PTR: return $bits(tb.dut.u_array.u_side.wr_ptr_q);
+      RECORD_HEAD_PTR: return $bits(tb.dut.u_array.u_side.head_ptr_q);
+      RECORD_RD_PTR: return $bits(tb.dut.u_array.u_side.rd_ptr_q);
+      RECORD_PIXEL: return $bits(tb.dut.u_array.u_side.pixel_q);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int record_pointer(int field);
+    case (field)
+      RECORD_WR_PTR: return int'(tb.dut.u_array.u_side.wr_ptr_q);
+      RECORD_HEAD_PTR: return int'(tb.dut.u_array.u_side.head_ptr_q);
+      RECORD_RD_PTR: return int'(tb.dut.u_array.u_side.rd_ptr_q);
+      default: return 0;
+    endcase
+  endfunction
+
+  // one bit flip, deposited, of a record field. The entry index is taken modulo the depth.
+  task automatic record_flip(int field, int index, int bit_index, output logic [127:0] old,
+                             output logic [127:0] now, output int bits, output bit ok);
+    int entry;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    bits = 0;
+    entry = index % record_depth();
+    case (field)
+      RECORD_VALID: `MNT_RECORD(tb.dut.u_array.u_side.exp_valid_q)
+      RECORD_FIRST: `MNT_RECORD(tb.dut.u_array.u_side.exp_first_q)
+      RECORD_ENTRY: `MNT_RECORD(tb.dut.u_array.u_side.rec_q[entry])
+      RECORD_WR_PTR: `MNT_RECORD(tb.dut.u_array.u_side.wr_ptr_q)
+      RECORD_HEAD_PTR: `MNT_RECORD(tb.dut.u_array.u_side.head_ptr_q)
+      RECORD_RD_PTR: `MNT_RECORD(tb.dut.u_array.u_side.rd_ptr_q)
+      RECORD_PIXEL: `MNT_RECORD(tb.dut.u_array.u_side.pixel_q)
+      default: ;
+    endcase
+  endtask
+
+  `undef MNT_RECORD
 endmodule

@@ -44,6 +44,7 @@ package mnt_tb_pkg;
       VRD_COL_CHECK: return "COL_CHECK";
       VRD_UNCORR: return "UNCORR";
       VRD_CHECKER: return "CHECKER";
+      VRD_TIMEOUT: return "TIMEOUT";
       default: return $sformatf("kind %0d", kind);
     endcase
   endfunction
@@ -956,6 +957,10 @@ package mnt_tb_pkg;
     bit interleave = 0;
     int exokay_pct = 0;
 
+    // every channel held off for block_len cycles out of every block_period
+    int block_period = 0;
+    int block_len = 0;
+
     function void busy(mnt_rng rng);
       arready_pct = rng.range(25, 90);
       awready_pct = rng.range(25, 90);
@@ -977,7 +982,7 @@ package mnt_tb_pkg;
       if (wready_pct < worst) worst = wready_pct;
       if (rvalid_pct < worst) worst = rvalid_pct;
       if (bvalid_pct < worst) worst = bvalid_pct;
-      return 1 + 100 / worst + (rlat_max + blat_max) / 4;
+      return 1 + 100 / worst + (rlat_max + blat_max) / 4 + (block_period > 0 ? block_len : 0);
     endfunction
 
     function string str();
@@ -1386,8 +1391,14 @@ package mnt_tb_pkg;
       cur_arready = rng.percent(timing.arready_pct);
       cur_awready = rng.percent(timing.awready_pct);
       cur_wready  = rng.percent(timing.wready_pct);
-      if (!cur_rvalid) next_r();
-      if (!cur_bvalid) next_b();
+      if (timing.block_period > 0 && cycle % timing.block_period < timing.block_len) begin
+        cur_arready = 0;
+        cur_awready = 0;
+        cur_wready  = 0;
+      end else begin
+        if (!cur_rvalid) next_r();
+        if (!cur_bvalid) next_b();
+      end
       drive();
     endfunction
 
@@ -1780,6 +1791,15 @@ package mnt_tb_pkg;
     bit job_held;
     int prev_abort_age;
 
+    // verdict kinds seen, first attempts and retries
+    int kinds_first[8];
+    int kinds_retry[8];
+
+    // protocol events at the verdict port that an upset of the array's record can cause, counted
+    // instead of failed while set
+    bit upset_mode;
+    int upset_events;
+
     function new(virtual mnt_probe_if vif, virtual mnt_axi_if axi, mnt_scoreboard sb, int n);
       this.vif = vif;
       this.axi = axi;
@@ -1893,7 +1913,7 @@ package mnt_tb_pkg;
                )
                ));
       if (bank_busy[bank] && !aborted)
-        l.fail($sformatf("tile job into bank %0d, which waits for a verdict", bank));
+        upset_event(l, $sformatf("tile job into bank %0d, which waits for a verdict", bank));
       if (vif.job_retry && !l.vrd_kind.exists(l.model.tile_index(g, t)))
         l.fail($sformatf("retry job for tile %0d, which has no verdict", l.model.tile_index(g, t)));
       if (trace)
@@ -1913,7 +1933,8 @@ package mnt_tb_pkg;
       int tile, g, t, bank;
       bank = vif.vrd_bank;
       if (!bank_busy[bank]) begin
-        mnt_report::error($sformatf("verdict for bank %0d, which holds no tile", bank));
+        upset_event(null, $sformatf(
+                    "verdict %s for bank %0d, which holds no tile", kind_name(vif.vrd_kind), bank));
         return;
       end
       l = bank_layer[bank];
@@ -1940,10 +1961,32 @@ package mnt_tb_pkg;
                want.str()
                ));
       if (l.vrd_kind.exists(tile) && !bank_retry[bank])
-        l.fail($sformatf("tile %0d has a second verdict without a retry", tile));
+        upset_event(l, $sformatf("tile %0d has a second verdict without a retry", tile));
+      if (bank_retry[bank]) kinds_retry[seen.kind]++;
+      else kinds_first[seen.kind]++;
       l.vrd_time[tile] = $time;
       l.vrd_kind[tile] = seen.kind;
       l.verdicts++;
+    endfunction
+
+    function void upset_event(mnt_layer l, string what);
+      if (upset_mode) begin
+        upset_events++;
+        mnt_report::note({"after a record upset: ", what});
+      end else if (l != null) l.fail(what);
+      else mnt_report::error(what);
+    endfunction
+
+    function void report();
+      string first, retry;
+      first = "";
+      retry = "";
+      for (int k = 0; k < 8; k++) begin
+        if (kinds_first[k] != 0) first = {first, $sformatf(" %s %0d", kind_name(k), kinds_first[k])};
+        if (kinds_retry[k] != 0) retry = {retry, $sformatf(" %s %0d", kind_name(k), kinds_retry[k])};
+      end
+      mnt_report::note({"verdicts of first attempts:", first == "" ? " none" : first});
+      mnt_report::note({"verdicts of retries:", retry == "" ? " none" : retry});
     endfunction
 
     // a new address is one whose valid was not already held from the previous cycle
@@ -2903,6 +2946,7 @@ package mnt_tb_pkg;
 `include "ext/fault_classes.svh"
 `include "ext/cases_classes.svh"
 `include "ext/perf_classes.svh"
+`include "ext/hang_classes.svh"
 
   class mnt_tests extends mnt_env;
 
@@ -3389,6 +3433,7 @@ package mnt_tb_pkg;
 `include "ext/cases_tests.svh"
 `include "ext/perf_tests.svh"
 `include "ext/cov_tests.svh"
+`include "ext/hang_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3417,10 +3462,12 @@ package mnt_tb_pkg;
         "cov_abort_verdict": test_cov_abort_verdict();
         "cov_error_collision": test_cov_error_collision();
         "cov_log_overflow": test_cov_log_overflow();
-        "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer": test_fault(test);
+        "hang_tile", "hang_stall", "hang_slow", "hang_record": test_hang(test);
+        "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side": test_fault(test);
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
       report_verdicts();
+      mon.report();
     endtask
   endclass
 

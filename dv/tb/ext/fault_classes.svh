@@ -42,6 +42,7 @@
   localparam int FK_WRAP_COL = 4;
   localparam int FK_CLEAR = 5;
   localparam int FK_DROP = 6;
+  localparam int FK_ADD = 7;
 
   // check bits of a CHECKER verdict
   localparam bit [3:0] CHK_COPIES = 4'b0001;
@@ -97,6 +98,7 @@
       FK_WRAP_COL: return "column sum past 2^31";
       FK_CLEAR: return "cleared";
       FK_DROP: return "row write dropped";
+      FK_ADD: return "value added";
       default: return "?";
     endcase
   endfunction
@@ -193,6 +195,13 @@
 
     function bit has_effect(int tile, int attempt);
       return effects.exists(tile) && effects[tile].exists(attempt);
+    endfunction
+
+    // net error that earlier injections left in one accumulator of a tile attempt
+    function int net_delta(int tile, int attempt, int lane, int pixel);
+      if (!has_effect(tile, attempt) || !effects[tile][attempt].delta.exists(lane * 4096 + pixel))
+        return 0;
+      return effects[tile][attempt].delta[lane*4096+pixel];
     endfunction
 
     // verdict of one attempt, from the injected effects and the additive faults of the layer
@@ -397,6 +406,7 @@
     int kind;
     int bit_index = -1;
     bit [31:0] random_value;
+    int add_value;
 
     // window and target, set when the trigger is seen
     longint lo;
@@ -612,6 +622,10 @@
           if (v == (old & m)) v = old ^ 32'h1;
         end
         FK_CLEAR: v = 0;
+        FK_ADD: begin
+          v = (old + f.add_value) & m;
+          if (v == (old & m)) v = old ^ 32'h1;
+        end
         FK_WRAP_ROW, FK_WRAP_COL: begin
           if (f.site == SITE_RCK_LANE || f.site == SITE_RCK_REF)
             d = 32'h8000_0000 + (f.random_value & 32'hff) - f.model.ref_after(
@@ -847,6 +861,11 @@
         return;
       end
       touch(f.site, target_row(f), target_col(f), target_addr(f), 0, 0, old, width);
+
+      // an accumulator holds the errors that earlier passes put into it
+      if (f.site == SITE_ACC_SUM && f.has_expect)
+        f.expect_value = value_at(f, f.pixel) + f.model.net_delta(f.tile(), f.attempt, f.lane,
+                                                                  f.pixel);
       if (f.hold && f.deposits > 0) begin
         if (old == f.last_value) return;
         v = old ^ f.mask;

@@ -1350,6 +1350,290 @@
       end_checks();
     endtask
 
+
+    // pairs of corrupted data values: same lane, same pixel, cancelling in their shared row or
+    // column, and two hits on one accumulator in different passes
+    localparam int PAIR_LANE = 0;
+    localparam int PAIR_PIXEL = 1;
+    localparam int PAIR_ROW_CANCEL = 2;
+    localparam int PAIR_COL_CANCEL = 3;
+    localparam int PAIR_SAME = 4;
+    localparam int PAIR_SAME_CANCEL = 5;
+    localparam int PAIR_PASSES = 6;
+    localparam int PAIR_KINDS = 7;
+
+    int pair_made[PAIR_KINDS];
+    int pair_seen[PAIR_KINDS][8];
+
+    function string pair_name(int kind);
+      case (kind)
+        PAIR_LANE: return "same lane";
+        PAIR_PIXEL: return "same pixel";
+        PAIR_ROW_CANCEL: return "same lane, e2 = -e1";
+        PAIR_COL_CANCEL: return "same pixel, e2 = -e1";
+        PAIR_SAME: return "one accumulator";
+        PAIR_SAME_CANCEL: return "one accumulator, e2 = -e1";
+        default: return "different passes";
+      endcase
+    endfunction
+
+    // one planned addition at a MAC or accumulator site of lane k, pixel p, pass j
+    function mnt_fault pair_fault(mnt_layer l, int g, int t, int attempt, int pass, int pixel,
+                                  int lane, int delta);
+      mnt_fault f;
+      int sites[3];
+      sites = '{SITE_CELL_PROD, SITE_CELL_SUM, SITE_ACC_SUM};
+      f = fault_new(l, sites[fault_rng.below(3)], g, t, pass, pixel, fault_rng.below(n), lane,
+                    FK_ADD, attempt);
+      f.add_value = delta;
+      return f;
+    endfunction
+
+    // a small nonzero value, so that no partial sum of the array wraps
+    function int pair_delta();
+      int d;
+      d = fault_rng.range(1, 96);
+      return fault_rng.percent(50) ? d : -d;
+    endfunction
+
+    function bit pair_plan(mnt_layer l, int g, int t, int attempt, int kind,
+                           output mnt_fault a, output mnt_fault b);
+      mnt_fault_model m;
+      int pixels, p1, p2, k1, k2, j1, j2, d1, d2;
+      m = fault_model(l);
+      pixels = m.tile_count(t);
+      for (int tries = 0; tries < 80; tries++) begin
+        p1 = fault_rng.below(pixels);
+        p2 = fault_rng.below(pixels);
+        k1 = fault_rng.below(n);
+        k2 = fault_rng.below(n);
+        j1 = fault_rng.below(m.passes);
+        j2 = fault_rng.below(m.passes);
+        d1 = pair_delta();
+        d2 = pair_delta();
+        case (kind)
+          PAIR_LANE, PAIR_ROW_CANCEL: k2 = k1;
+          PAIR_PIXEL, PAIR_COL_CANCEL: p2 = p1;
+          PAIR_SAME, PAIR_SAME_CANCEL: begin
+            k2 = k1;
+            p2 = p1;
+          end
+          default: ;
+        endcase
+        if (kind inside {PAIR_ROW_CANCEL, PAIR_COL_CANCEL, PAIR_SAME_CANCEL}) d2 = -d1;
+        else if (d1 + d2 == 0) continue;
+        if (kind inside {PAIR_LANE, PAIR_ROW_CANCEL, PAIR_PASSES} && p1 == p2) continue;
+        if (kind inside {PAIR_PIXEL, PAIR_COL_CANCEL, PAIR_PASSES} && k1 == k2) continue;
+        if (kind inside {PAIR_SAME, PAIR_SAME_CANCEL, PAIR_PASSES} && j1 == j2) continue;
+        a = pair_fault(l, g, t, attempt, j1, p1, k1, d1);
+        b = pair_fault(l, g, t, attempt, j2, p2, k2, d2);
+        if (!fault_inj.distinct(a) || !fault_inj.distinct(b)) continue;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // net errors of a tile attempt as the injections left them
+    function int pair_values(mnt_layer l, int tile, int attempt);
+      mnt_fault_model m;
+      m = fault_model(l);
+      if (!m.has_effect(tile, attempt)) return 0;
+      return m.effects[tile][attempt].values();
+    endfunction
+
+    task test_fault_pairs();
+      mnt_layer l;
+      mnt_fault_model m;
+      mnt_fault a, b;
+      mnt_fault pair_a[$];
+      mnt_fault pair_b[$];
+      int pair_kind[$];
+      bit [3:0] code;
+      int layers, kind, tile, values;
+      bit [2:0] seen;
+      fault_start();
+      set_irq_enable(4'hf);
+      layers = n == 8 ? 14 : 3;
+      void'($value$plusargs("FAULT_LAYERS=%d", layers));
+      kind = 0;
+      for (int i = 0; i < layers; i++) begin
+        if (n == 8)
+          l = fault_make(fault_rng.range(n / 2, 2 * n), fault_rng.range(n + 1, 2 * n), 3, 1, 1,
+                         fault_rng.range(8, 12), fault_rng.range(8, 12), fault_rng.percent(30));
+        else
+          l = fault_make(fault_rng.range(n / 2, n), fault_rng.range(n / 2, n), 3, 1, 1, 16,
+                         fault_rng.range(16, 24), fault_rng.percent(30));
+        m = fault_model(l);
+        pair_a.delete();
+        pair_b.delete();
+        pair_kind.delete();
+        for (int g = 0; g < m.kg; g++)
+        for (int t = 0; t < m.tiles; t++) begin
+          if (!pair_plan(l, g, t, 0, kind, a, b)) continue;
+          fault_add(a);
+          fault_add(b);
+          pair_a.push_back(a);
+          pair_b.push_back(b);
+          pair_kind.push_back(kind);
+          kind = (kind + 1) % PAIR_KINDS;
+        end
+
+        // every fourth layer also corrupts the retry of its last tile, which must end the layer
+        if (i % 4 == 3 && pair_kind.size() > 0 && pair_kind[$] inside {PAIR_LANE, PAIR_PIXEL,
+                                                                     PAIR_ROW_CANCEL,
+                                                                     PAIR_COL_CANCEL, PAIR_PASSES})
+          if (pair_plan(l, m.kg - 1, m.tiles - 1, 1, PAIR_PASSES, a, b)) begin
+            fault_add(a);
+            fault_add(b);
+          end
+        fault_run(l, code);
+        fault_settle();
+
+        // the cases each pair reached, by the net errors it left
+        foreach (pair_a[i]) begin
+          tile = pair_a[i].tile();
+          if (!pair_a[i].done || !pair_b[i].done) continue;
+          values = pair_values(l, tile, 0);
+          pair_made[pair_kind[i]]++;
+          if (!m.observed.exists(tile)) continue;
+          seen = m.observed[tile][0];
+          pair_seen[pair_kind[i]][seen]++;
+          if (values >= 2)
+            mnt_report::check(!(seen inside {VRD_CORRECTED, VRD_ROW_CHECK, VRD_COL_CHECK}),
+                              $sformatf("%s, tile %0d: two corrupted values, verdict %s",
+                                        pair_name(pair_kind[i]), tile, kind_name(seen)));
+        end
+      end
+      fault_report($sformatf("value pairs, N = %0d", n));
+      mnt_report::note("value pairs: case, pairs injected, first verdicts");
+      for (int k = 0; k < PAIR_KINDS; k++) begin
+        string text;
+        text = "";
+        for (int v = 0; v < 8; v++)
+        if (pair_seen[k][v] != 0) text = {text, $sformatf(" %s %0d", kind_name(v), pair_seen[k][v])};
+        mnt_report::note($sformatf("  %-28s %3d %s", pair_name(k), pair_made[k], text));
+        mnt_report::check(pair_made[k] > 0, $sformatf("value pairs: no pair of case %s", pair_name(k)
+                          ));
+      end
+      end_checks();
+    endtask
+
+    // A checker fault of one bank for one cycle, from 3 cycles before the verdict of that bank
+    // is presented up to the cycle it is taken. The offsets are timed from the tile's end on
+    // arr_acc_end_valid, with the delay from end to verdict measured on a tile without a fault.
+    task test_fault_late(bit from_array);
+      mnt_layer l;
+      mnt_fault_model m;
+      bit [3:0] code;
+      int prior, offset_count, next_offset, layer_count, delay, wait_cycles;
+      int achieved[int];
+      bit calibrated;
+      longint cycle_now;
+      bit [3:0] source;
+      string what;
+      process late_proc;
+      what = from_array ? "array sideband fault" : "weight row-check fault";
+      source = from_array ? CHK_SIDEBAND : CHK_WEIGHTS;
+      hang_start();
+      set_irq_enable(4'hf);
+      calibrated = 0;
+      next_offset = -3;
+      offset_count = 4;
+      for (layer_count = 0; layer_count < 4 && (!calibrated || next_offset < offset_count - 3);
+           layer_count++) begin
+        longint end_at[2], force_at[2], rise_at[2];
+        int force_tile[2], force_offset[2];
+        bit armed[2], rose[2];
+        l = fault_make(n, n, 3, 1, 1, n == 8 ? 16 : 32, n == 8 ? 24 : 48);
+        m = fault_model(l);
+        prior = fault_inj.retry_jobs;
+        fault_push(l);
+        armed = '{0, 0};
+        rose = '{0, 0};
+        force_at = '{-1, -1};
+        cycle_now = 0;
+        fork
+          begin
+            late_proc = process::self();
+            forever begin
+              @(negedge sys.clk);
+              cycle_now++;
+              for (int b = 0; b < 2; b++) begin
+                if (tb.dut.arr_acc_end_valid === 1'b1 && int'(tb.dut.arr_acc_end_bank) == b &&
+                    progress.bank_busy[b] && !progress.bank_retry[b]) begin
+                  end_at[b] = cycle_now;
+                  armed[b] = 1;
+                  rose[b] = 0;
+                  force_at[b] = -1;
+                  if (calibrated && next_offset <= offset_count - 4) begin
+                    force_at[b] = cycle_now + delay + next_offset;
+                    force_offset[b] = next_offset;
+                    force_tile[b] = progress.bank_tile[b];
+                    next_offset++;
+                  end
+                end
+                if (armed[b] && !rose[b] && tb.dut.acc_cmd_vrd_valid === 1'b1 &&
+                    int'(tb.dut.acc_cmd_vrd_bank) == b) begin
+                  rose[b] = 1;
+                  rise_at[b] = cycle_now;
+                end
+                if (armed[b] && force_at[b] == cycle_now) begin
+                  mnt_fault_effect e;
+                  e = m.effect(force_tile[b], 0);
+                  e.bits |= source;
+                  fork
+                    tb.inject.checker_flag(from_array, b);
+                  join_none
+                end
+                if (armed[b] && tb.dut.acc_cmd_vrd_valid === 1'b1 &&
+                    tb.dut.cmd_acc_vrd_ready === 1'b1 && int'(tb.dut.acc_cmd_vrd_bank) == b) begin
+                  armed[b] = 0;
+                  if (!calibrated) begin
+                    delay = int'(rise_at[b] - end_at[b]);
+                    wait_cycles = int'(cycle_now - rise_at[b]);
+                    offset_count = wait_cycles + 4;
+                    calibrated = 1;
+                    mnt_report::note($sformatf(
+                                     "%s: verdict %0d cycles after the tile end, taken %0d cycles later",
+                                     what,
+                                     delay,
+                                     wait_cycles
+                                     ));
+                  end else if (force_at[b] >= 0) begin
+                    if (force_at[b] > cycle_now)
+                      mnt_report::error($sformatf(
+                                        "%s: tile %0d verdict taken before the flag planned at offset %0d",
+                                        what,
+                                        force_tile[b],
+                                        force_offset[b]
+                                        ));
+                    else begin
+                      achieved[int'(force_at[b] - rise_at[b])]++;
+                      mnt_report::note($sformatf(
+                                       "%s: tile %0d bank %0d, flag %0d cycles from the rise of the verdict valid, which was taken %0d cycles after the rise",
+                                       what,
+                                       force_tile[b],
+                                       b,
+                                       force_at[b] - rise_at[b],
+                                       cycle_now - rise_at[b]
+                                       ));
+                    end
+                  end
+                end
+              end
+            end
+          end
+        join_none
+        fault_end(l, code, prior);
+        if (late_proc != null) late_proc.kill();
+        late_proc = null;
+      end
+      for (int o = -3; o <= offset_count - 4; o++)
+        mnt_report::check(achieved.exists(o), $sformatf(
+                          "%s: no flag at offset %0d from the verdict valid", what, o));
+      end_checks();
+    endtask
+
     task test_fault(string name);
       case (name)
         "fault_campaign": test_fault_campaign();
@@ -1369,6 +1653,9 @@
         "fault_dr15": test_fault_dr15();
         "fault_dr16": test_fault_dr16();
         "fault_tag_layer": test_fault_tag_layer();
+        "fault_pairs": test_fault_pairs();
+        "fault_late_wgt": test_fault_late(0);
+        "fault_late_side": test_fault_late(1);
         "fault_side_last":
         fault_side("tile_last lost at the last pixel", SITE_SIDE_TILE_LAST, 1, -1, -1, 2, 2 * n, n,
                    1, 1, n == 8 ? 16 : 24, n == 8 ? 24 : 32);
