@@ -1453,7 +1453,7 @@
       bit [2:0] seen;
       fault_start();
       set_irq_enable(4'hf);
-      layers = n == 8 ? 14 : 3;
+      layers = n == 8 ? 14 : 5;
       void'($value$plusargs("FAULT_LAYERS=%d", layers));
       kind = 0;
       for (int i = 0; i < layers; i++) begin
