@@ -2320,11 +2320,11 @@ package mnt_tb_pkg;
 
     // polls LAYER_STATUS for the layer's ID. A layer whose descriptor read failed is found by
     // HALTED instead, because its ID is not known.
-    task wait_end(mnt_layer l, output bit [31:0] lstat, output bit seen);
+    task wait_end(mnt_layer l, output bit [31:0] lstat, output bit seen, input longint limit = 0);
       longint start, bound;
       bit [31:0] st;
       start = cycle;
-      bound = l.cycle_bound(axi.timing.slow());
+      bound = limit > 0 ? limit : l.cycle_bound(axi.timing.slow());
       seen  = 0;
       while (cycle - start < bound) begin
         rd(REG_LAYER_STATUS, lstat);

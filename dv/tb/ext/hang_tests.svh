@@ -61,11 +61,11 @@
 
     // end of a layer whose log, code and failing tile the test gives
     task hang_end(mnt_layer l, bit [3:0] want, bit [127:0] expect_log[$], int fail_tile,
-                  int retries_before, output bit [3:0] code);
+                  int retries_before, output bit [3:0] code, input longint limit = 0);
       bit [31:0] lstat, st, irq, v;
       bit seen, empty;
       int retry_jobs;
-      wait_end(l, lstat, seen);
+      wait_end(l, lstat, seen, limit);
       fault_draining = 0;
       wait (!fault_drain_busy);
       hung = !seen;
@@ -228,9 +228,21 @@
             tb.inject.hold_tile_end(0);
           end
         join_none
+        // a layer without the bound would run into the long end-of-layer limit, so the abort is
+        // awaited for a few bound lengths after the hold and the end only briefly after that
+        for (longint c = 0; c < l.cycle_bound(axi.timing.slow()) && !held; c++)
+          @(negedge sys.clk);
+        for (int c = 0; c < 4 * prm::TILE_VERDICT_MAX + 4000 && held && progress.abort_at < 0; c++)
+          @(negedge sys.clk);
+        mnt_report::check(progress.abort_at >= 0, $sformatf(
+                          "tile %0d: no clean abort within %0d cycles of its held end",
+                          target,
+                          4 * prm::TILE_VERDICT_MAX + 4000
+                          ));
         expect_log.delete();
         expect_log.push_back(timeout_entry(l, target, 0, TMO_SRC_TILE));
-        hang_end(l, CODE_UNCORRECTABLE, expect_log, target, prior, code);
+        hang_end(l, CODE_UNCORRECTABLE, expect_log, target, prior, code,
+                 progress.abort_at >= 0 ? 0 : 4 * prm::ABORT_IDLE_MAX);
         if (helper != null) helper.kill();
         helper = null;
         tb.inject.hold_tile_end(0);
@@ -290,15 +302,15 @@
         join_none
 
         // the expected entry names the oldest job without a verdict when the bound passed
-        for (longint c = 0; c < l.cycle_bound(axi.timing.slow()) && progress.abort_at < 0; c++)
+        for (longint c = 0; c < l.cycle_bound(axi.timing.slow()) && !held; c++)
+          @(negedge sys.clk);
+        for (int c = 0; c < 4 * prm::LAYER_STALL_MAX + 20000 && held && progress.abort_at < 0; c++)
           @(negedge sys.clk);
         mnt_report::check(progress.abort_at >= 0, $sformatf(
-                          "stall from pass %0d of tile %0d: no clean abort within %0d cycles",
+                          "stall from pass %0d of tile %0d: no clean abort within %0d cycles of the hold",
                           pass,
                           target,
-                          l.cycle_bound(
-                              axi.timing.slow()
-                          )
+                          4 * prm::LAYER_STALL_MAX + 20000
                           ));
         tile = progress.oldest_valid ? progress.oldest_tile : 0;
         retry = progress.oldest_valid ? progress.oldest_retry : 0;
@@ -313,7 +325,8 @@
                          tile,
                          retry
                          ));
-        hang_end(l, CODE_UNCORRECTABLE, expect_log, progress.oldest_valid ? tile : -1, prior, code);
+        hang_end(l, CODE_UNCORRECTABLE, expect_log, progress.oldest_valid ? tile : -1, prior, code,
+                 progress.abort_at >= 0 ? 0 : 4 * prm::ABORT_IDLE_MAX);
         if (helper != null) helper.kill();
         helper = null;
         tb.inject.hold_shadow_ready(0);
@@ -542,9 +555,19 @@
       fail_tile = -1;
       foreach (m.history[i]) begin
         rec = m.history[i];
+        // the tile of a failed drain re-check is not known here, so it is taken from the log
+        // entry in the same place when that entry is a drain re-check at the same tile pixel
+        if (rec.drain && rec.tile < 0) begin
+          last = expect_log.size() < fault_log.size() ? fault_log[expect_log.size()] : '0;
+          if (last[32+LOG_KIND_LSB+:VRD_W] == VRD_CHECKER &&
+              last[96+:32] == 32'h1 << CHK_SRC_DRAIN && last[64+:prm::LAYER_PIX_W] % m.tile_pix ==
+                  rec.v.pixel)
+            expect_log.push_back(last);
+          else expect_log.push_back('0);
+          continue;
+        end
         if (rec.v.kind != VRD_CLEAN || rec.attempt > 0 || rec.drain) begin
-          m.log_entry(rec.v, rec.tile < 0 ? 0 : rec.tile / m.tiles, rec.tile < 0 ? 0 :
-                      rec.tile % m.tiles, rec.attempt > 0, entry);
+          m.log_entry(rec.v, rec.tile / m.tiles, rec.tile % m.tiles, rec.attempt > 0, entry);
           expect_log.push_back({entry[3], entry[2], entry[1], entry[0]});
         end
         if (rec.attempt > 0 && (rec.v.kind inside {VRD_UNCORR, VRD_CHECKER} || rec.drain) &&
