@@ -246,6 +246,7 @@
         if (helper != null) helper.kill();
         helper = null;
         tb.inject.hold_tile_end(0);
+        if (hung) fault_settle();
         tb.inject.array_checks(1);
         mnt_report::check(held, $sformatf("tile %0d: its last pass was not seen", target));
         if (held && progress.abort_at >= 0) begin
@@ -263,10 +264,6 @@
                             abort_delay,
                             prm::TILE_VERDICT_MAX
                             ));
-        end
-        if (hung) begin
-          fault_settle();
-          continue;
         end
         hang_next();
       end
@@ -381,7 +378,8 @@
                          axi.timing.block_len,
                          axi.timing.block_period
                          )});
-        l = fault_make(n + 3, 2 * n + 1, 3, 1, 1, n == 8 ? 12 : 20, n == 8 ? 12 : 20, round == 1);
+        l = fault_make(n + 3, n == 8 ? 2 * n + 1 : n + 1, 3, 1, 1, n == 8 ? 12 : 16, n == 8 ? 12 : 20,
+                       round == 1);
         fault_run(l, code);
         mnt_report::check(code == CODE_OK, $sformatf("slow memory, round %0d: layer must end OK",
                                                      round));
@@ -470,6 +468,9 @@
         record_end(l, prior, outcome);
         if (helper != null) helper.kill();
         helper = null;
+
+        // a hung array is reset before its checkers are on again
+        if (hung) fault_settle();
         tb.inject.array_checks(1);
         mon.upset_mode = 0;
         if (!flipped) begin
@@ -479,10 +480,6 @@
         record_outcomes[field][outcome]++;
         if (outcome == OUT_WRONG)
           mnt_report::error($sformatf("%s: record upset %s ended wrong", l.name, text));
-        if (hung) begin
-          fault_settle();
-          continue;
-        end
         if (code_of(l) != CODE_OK) hang_next();
       end
       hang_next();
