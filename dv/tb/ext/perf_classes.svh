@@ -104,7 +104,7 @@
 
     task run();
       clear();
-      @(negedge vif.rst_n);
+      wait (vif.rst_n === 1'b0);
       forever begin
         @(posedge vif.clk);
         cycle++;
