@@ -1519,38 +1519,54 @@
     endtask
 
     // A checker fault of one bank for one cycle, from 3 cycles before the verdict of that bank
-    // is presented up to the cycle it is taken. The offsets are timed from the tile's end on
-    // arr_acc_end_valid, with the delay from end to verdict measured on a tile without a fault.
+    // is presented up to the cycle it is taken, which must fail the tile, and in the cycle after
+    // the take, which belongs to the bank's next tile. Odd tiles also carry one corrupted
+    // accumulator, so that a late fault meets a decided correction. The offsets are timed from
+    // the tile's end on arr_acc_end_valid, with the delay from end to verdict measured on tile 0
+    // and tile 1 of the first layer.
     task test_fault_late(bit from_array);
       mnt_layer l;
       mnt_fault_model m;
+      mnt_fault data_fault[int];
+      mnt_fault f;
       bit [3:0] code;
-      int prior, offset_count, next_offset, layer_count, delay, wait_cycles;
-      int achieved[int];
-      bit calibrated;
-      longint cycle_now;
       bit [3:0] source;
+      int prior, layer_count, late_corrected;
+      int delay[2];
+      bit calibrated[2];
+      int plan_offset[2][$];
+      int achieved[2][int];
       string what;
       process late_proc;
       what = from_array ? "array sideband fault" : "weight row-check fault";
       source = from_array ? CHK_SIDEBAND : CHK_WEIGHTS;
       hang_start();
       set_irq_enable(4'hf);
-      calibrated = 0;
-      next_offset = -3;
-      offset_count = 4;
-      for (layer_count = 0; layer_count < 4 && (!calibrated || next_offset < offset_count - 3);
+      calibrated = '{0, 0};
+      plan_offset[0] = '{-3, -2, -1, 0, 1};
+      plan_offset[1] = '{-3, -2, -1, 0, -3, -2, -1, 0};
+      for (layer_count = 0; layer_count < 6 && (plan_offset[0].size() + plan_offset[1].size() != 0);
            layer_count++) begin
-        longint end_at[2], force_at[2], rise_at[2];
-        int force_tile[2], force_offset[2];
-        bit armed[2], rose[2];
-        l = fault_make(n, n, 3, 1, 1, n == 8 ? 16 : 32, n == 8 ? 24 : 48);
+        longint end_at[2], force_at[2], take_at[2];
+        int jobs_at_take[2];
+        int force_tile[2], force_offset[2], force_kind[2];
+        bit armed[2], next_pending[2];
+        longint cycle_now;
+        l = fault_make(n, n, 3, 1, 1, n == 8 ? 16 : 32, n == 8 ? 32 : 64);
         m = fault_model(l);
+        data_fault.delete();
+        for (int t = 1; t < m.tiles; t += 2) begin
+          f = fault_random(l, 0, t, 0, SITE_ACC_SUM);
+          if (f == null || f.lane >= n) continue;
+          fault_add(f);
+          data_fault[t] = f;
+        end
         prior = fault_inj.retry_jobs;
         fault_push(l);
         armed = '{0, 0};
-        rose = '{0, 0};
+        next_pending = '{0, 0};
         force_at = '{-1, -1};
+        jobs_at_take = '{0, 0};
         cycle_now = 0;
         fork
           begin
@@ -1559,28 +1575,41 @@
               @(negedge sys.clk);
               cycle_now++;
               for (int b = 0; b < 2; b++) begin
+                int kind;
+
+                // a fault in the cycle after a take goes to the next tile of the bank
+                if (next_pending[b] && progress.bank_busy[b] && progress.jobs[b] > jobs_at_take[b]) begin
+                  mnt_fault_effect e;
+                  e = m.effect(progress.bank_tile[b], progress.bank_retry[b]);
+                  e.bits |= source;
+                  next_pending[b] = 0;
+                  mnt_report::note($sformatf("%s after the take: expected on tile %0d attempt %0d",
+                                             what, progress.bank_tile[b], progress.bank_retry[b]));
+                end
                 if (tb.dut.arr_acc_end_valid === 1'b1 && int'(tb.dut.arr_acc_end_bank) == b &&
                     progress.bank_busy[b] && !progress.bank_retry[b]) begin
                   end_at[b] = cycle_now;
                   armed[b] = 1;
-                  rose[b] = 0;
                   force_at[b] = -1;
-                  if (calibrated && next_offset <= offset_count - 4) begin
-                    force_at[b] = cycle_now + delay + next_offset;
-                    force_offset[b] = next_offset;
-                    force_tile[b] = progress.bank_tile[b];
-                    next_offset++;
+                  force_tile[b] = progress.bank_tile[b];
+                  kind = data_fault.exists(force_tile[b]) && data_fault[force_tile[b]].done;
+                  force_kind[b] = kind;
+                  if (calibrated[kind] && plan_offset[kind].size() != 0) begin
+                    force_offset[b] = plan_offset[kind].pop_front();
+                    force_at[b] = cycle_now + delay[kind] + force_offset[b];
                   end
                 end
-                if (armed[b] && !rose[b] && tb.dut.acc_cmd_vrd_valid === 1'b1 &&
-                    int'(tb.dut.acc_cmd_vrd_bank) == b) begin
-                  rose[b] = 1;
-                  rise_at[b] = cycle_now;
-                end
-                if (armed[b] && force_at[b] == cycle_now) begin
-                  mnt_fault_effect e;
-                  e = m.effect(force_tile[b], 0);
-                  e.bits |= source;
+                // up to and including the take the fault belongs to the tile, later to the next
+                if (force_at[b] == cycle_now) begin
+                  if (armed[b]) begin
+                    mnt_fault_effect e;
+                    e = m.effect(force_tile[b], 0);
+                    e.bits |= source;
+                  end else begin
+                    next_pending[b] = 1;
+                    late_note(what, force_tile[b], b, force_kind[b], int'(cycle_now - take_at[b]),
+                              force_offset[b], achieved);
+                  end
                   fork
                     tb.inject.checker_flag(from_array, b);
                   join_none
@@ -1588,37 +1617,21 @@
                 if (armed[b] && tb.dut.acc_cmd_vrd_valid === 1'b1 &&
                     tb.dut.cmd_acc_vrd_ready === 1'b1 && int'(tb.dut.acc_cmd_vrd_bank) == b) begin
                   armed[b] = 0;
-                  if (!calibrated) begin
-                    delay = int'(rise_at[b] - end_at[b]);
-                    wait_cycles = int'(cycle_now - rise_at[b]);
-                    offset_count = wait_cycles + 4;
-                    calibrated = 1;
+                  take_at[b] = cycle_now;
+                  jobs_at_take[b] = progress.jobs[b];
+                  kind = force_kind[b];
+                  if (!calibrated[kind] && force_at[b] < 0) begin
+                    delay[kind] = int'(cycle_now - end_at[b]);
+                    calibrated[kind] = 1;
                     mnt_report::note($sformatf(
-                                     "%s: verdict %0d cycles after the tile end, taken %0d cycles later",
+                                     "%s: verdict of a tile %s taken %0d cycles after its end",
                                      what,
-                                     delay,
-                                     wait_cycles
+                                     kind ? "with one corrupted value" : "without a fault",
+                                     delay[kind]
                                      ));
-                  end else if (force_at[b] >= 0) begin
-                    if (force_at[b] > cycle_now)
-                      mnt_report::error($sformatf(
-                                        "%s: tile %0d verdict taken before the flag planned at offset %0d",
-                                        what,
-                                        force_tile[b],
-                                        force_offset[b]
-                                        ));
-                    else begin
-                      achieved[int'(force_at[b] - rise_at[b])]++;
-                      mnt_report::note($sformatf(
-                                       "%s: tile %0d bank %0d, flag %0d cycles from the rise of the verdict valid, which was taken %0d cycles after the rise",
-                                       what,
-                                       force_tile[b],
-                                       b,
-                                       force_at[b] - rise_at[b],
-                                       cycle_now - rise_at[b]
-                                       ));
-                    end
-                  end
+                  end else if (force_at[b] >= 0 && force_at[b] <= cycle_now)
+                    late_note(what, force_tile[b], b, kind, int'(force_at[b] - cycle_now),
+                              force_offset[b], achieved);
                 end
               end
             end
@@ -1628,11 +1641,37 @@
         if (late_proc != null) late_proc.kill();
         late_proc = null;
       end
-      for (int o = -3; o <= offset_count - 4; o++)
-        mnt_report::check(achieved.exists(o), $sformatf(
-                          "%s: no flag at offset %0d from the verdict valid", what, o));
+      for (int o = -3; o <= 1; o++)
+        mnt_report::check(achieved[0].exists(o), $sformatf(
+                          "%s: no flag %0d cycles from the take of a tile without a fault", what, o
+                          ));
+
+      // the verdict of a corrected tile comes after a delay that depends on the error, so only
+      // some of its planned offsets fall into the last cycles before the take
+      late_corrected = 0;
+      for (int o = -3; o <= 0; o++) if (achieved[1].exists(o)) late_corrected += achieved[1][o];
+      mnt_report::check(late_corrected >= 2, $sformatf(
+                        "%s: %0d flags within 3 cycles of the take of a tile with one corrupted value",
+                        what,
+                        late_corrected
+                        ));
       end_checks();
     endtask
+
+    function void late_note(string what, int tile, int bank, int kind, int offset, int planned,
+                            ref int achieved[2][int]);
+      if (achieved[kind].exists(offset)) achieved[kind][offset]++;
+      else achieved[kind][offset] = 1;
+      mnt_report::note($sformatf(
+                       "%s: tile %0d bank %0d%s, flag %0d cycles from the take (planned %0d)",
+                       what,
+                       tile,
+                       bank,
+                       kind ? " with one corrupted value" : "",
+                       offset,
+                       planned
+                       ));
+    endfunction
 
     task test_fault(string name);
       case (name)

@@ -46,6 +46,7 @@
     bit bank_busy[2];
     int bank_pass[2];
     int bank_pixels[2];
+    int jobs[2];
 
     // last pass of each bank: start and the cycle of its last pixel
     event pass_started;
@@ -99,6 +100,7 @@
         bank_retry[b] = vif.job_retry;
         bank_busy[b] = 1;
         bank_pixels[b] = vif.job_pixels;
+        jobs[b]++;
         open_tile.push_back(tile);
         open_retry.push_back(vif.job_retry);
       end
