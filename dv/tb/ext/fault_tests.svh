@@ -1576,6 +1576,7 @@
               cycle_now++;
               for (int b = 0; b < 2; b++) begin
                 int kind;
+                bit flag_bank;
 
                 // a fault in the cycle after a take goes to the next tile of the bank
                 if (next_pending[b] && progress.bank_busy[b] && progress.jobs[b] > jobs_at_take[b]) begin
@@ -1610,8 +1611,10 @@
                     late_note(what, force_tile[b], b, force_kind[b], int'(cycle_now - take_at[b]),
                               force_offset[b], achieved);
                   end
+                  // the forked call must not see the loop index move on
+                  flag_bank = b;
                   fork
-                    tb.inject.checker_flag(from_array, b);
+                    tb.inject.checker_flag(from_array, flag_bank);
                   join_none
                 end
                 if (armed[b] && tb.dut.acc_cmd_vrd_valid === 1'b1 &&
