@@ -180,7 +180,9 @@ module mnt_tb_inject #(
     logic [CHK_SRC_W-1:0] source;
     source = '0;
     source[CHK_SRC_SIDEBAND] = 1'b1;
+    // the array's own checkers see the forced flag on its output port, so they are off for it
     if (from_array) begin
+      $assertoff(0, tb.dut.u_array);
       force tb.dut.arr_acc_fault_valid = 1'b1;
       force tb.dut.arr_acc_fault_bank = bank;
       force tb.dut.arr_acc_fault_src = source;
@@ -193,6 +195,8 @@ module mnt_tb_inject #(
       release tb.dut.arr_acc_fault_valid;
       release tb.dut.arr_acc_fault_bank;
       release tb.dut.arr_acc_fault_src;
+      @(negedge tb.clk);
+      $asserton(0, tb.dut.u_array);
     end else begin
       release tb.dut.wgt_acc_fault_valid;
       release tb.dut.wgt_acc_fault_bank;
@@ -212,27 +216,29 @@ module mnt_tb_inject #(
   endtask
 
   // The array's own record of the passes in flight. Every name of it is in this block, so that
-  // a change of the record's structure is made here alone. Entries are {bank, tile first, tile
-  // last, tag[1:0]}.
+  // a change of the record's structure is made here alone. Entries are {parity, bank, tile
+  // first, tile last, tag[1:0]}, and every pixel in the delay lines carries the index of its
+  // entry and a parity bit.
   localparam int RECORD_VALID = 0;
   localparam int RECORD_FIRST = 1;
   localparam int RECORD_ENTRY = 2;
   localparam int RECORD_WR_PTR = 3;
-  localparam int RECORD_HEAD_PTR = 4;
-  localparam int RECORD_RD_PTR = 5;
+  localparam int RECORD_INDEX = 4;
+  localparam int RECORD_PARITY = 5;
   localparam int RECORD_PIXEL = 6;
   localparam int RECORD_FIELDS = 7;
   localparam int RECORD_ENTRY_BANK = 4;
   localparam int RECORD_ENTRY_TILE_FIRST = 3;
   localparam int RECORD_ENTRY_TILE_LAST = 2;
 
+  // fields wider than 128 bits report the 128-bit window that holds the flipped bit
   `define MNT_RECORD(target) \
     begin \
-      old = 128'(target); \
       bits = $bits(target); \
       if (bit_index >= 0 && bit_index < bits) begin \
-        now = old ^ (128'h1 << bit_index); \
-        target = now; \
+        old = 128'(target >> (bit_index / 128 * 128)); \
+        target[bit_index] = ~target[bit_index]; \
+        now = 128'(target >> (bit_index / 128 * 128)); \
         ok = 1'b1; \
       end \
     end
@@ -247,18 +253,25 @@ module mnt_tb_inject #(
       RECORD_FIRST: return $bits(tb.dut.u_array.u_side.exp_first_q);
       RECORD_ENTRY: return $bits(tb.dut.u_array.u_side.rec_q[0]);
       RECORD_WR_PTR: return $bits(tb.dut.u_array.u_side.wr_ptr_q);
-      RECORD_HEAD_PTR: return $bits(tb.dut.u_array.u_side.head_ptr_q);
-      RECORD_RD_PTR: return $bits(tb.dut.u_array.u_side.rd_ptr_q);
+      RECORD_INDEX: return $bits(tb.dut.u_array.u_side.exp_idx_q);
+      RECORD_PARITY: return $bits(tb.dut.u_array.u_side.exp_par_q);
       RECORD_PIXEL: return $bits(tb.dut.u_array.u_side.pixel_q);
       default: return 0;
     endcase
   endfunction
 
+  // the write pointer, and the entries of the pixels at the array output and at the check point
   function automatic int record_pointer(int field);
+    int index_w;
+    int delay;
+    logic [1023:0] index_line;
+    delay = $bits(tb.dut.u_array.u_side.exp_valid_q);
+    index_w = $bits(tb.dut.u_array.u_side.exp_idx_q) / delay;
+    index_line = 1024'(tb.dut.u_array.u_side.exp_idx_q);
     case (field)
       RECORD_WR_PTR: return int'(tb.dut.u_array.u_side.wr_ptr_q);
-      RECORD_HEAD_PTR: return int'(tb.dut.u_array.u_side.head_ptr_q);
-      RECORD_RD_PTR: return int'(tb.dut.u_array.u_side.rd_ptr_q);
+      RECORD_INDEX: return int'((index_line >> ((ARR_OUT_LAT - 1) * index_w)) & ((1 << index_w) - 1));
+      RECORD_PARITY: return int'((index_line >> ((delay - 1) * index_w)) & ((1 << index_w) - 1));
       default: return 0;
     endcase
   endfunction
@@ -277,8 +290,8 @@ module mnt_tb_inject #(
       RECORD_FIRST: `MNT_RECORD(tb.dut.u_array.u_side.exp_first_q)
       RECORD_ENTRY: `MNT_RECORD(tb.dut.u_array.u_side.rec_q[entry])
       RECORD_WR_PTR: `MNT_RECORD(tb.dut.u_array.u_side.wr_ptr_q)
-      RECORD_HEAD_PTR: `MNT_RECORD(tb.dut.u_array.u_side.head_ptr_q)
-      RECORD_RD_PTR: `MNT_RECORD(tb.dut.u_array.u_side.rd_ptr_q)
+      RECORD_INDEX: `MNT_RECORD(tb.dut.u_array.u_side.exp_idx_q)
+      RECORD_PARITY: `MNT_RECORD(tb.dut.u_array.u_side.exp_par_q)
       RECORD_PIXEL: `MNT_RECORD(tb.dut.u_array.u_side.pixel_q)
       default: ;
     endcase

@@ -162,7 +162,8 @@ module mnt_acc_chk #(
       active_q <= '0;
       last_stage_q <= '0;
       ended_q <= '0;
-    end else if (cmd_layer_start_i) begin
+    end else if (cmd_layer_start_i || (cmd_abort_i && acc_idle_o)) begin
+      // under abort the records of a tile whose end is lost are dropped at idle
       active_q <= '0;
       last_stage_q <= '0;
       ended_q <= '0;
@@ -344,7 +345,7 @@ module mnt_acc_chk #(
 
   property p_idle;
     @(posedge clk_i) disable iff (!checking)
-    acc_idle_o |-> !acc_cmd_vrd_valid_o && ended_q == 0 && active_q == 0 && !arr_acc_valid_i;
+    acc_idle_o |-> !acc_cmd_vrd_valid_o && !arr_acc_valid_i && (cmd_abort_i || (ended_q == 0 && active_q == 0));
   endproperty
   a_idle :
   assert property (p_idle);

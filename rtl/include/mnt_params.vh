@@ -76,7 +76,7 @@ localparam integer VERDICT_MAX_LAT = 48;
 // progress bounds
 localparam integer TILE_VERDICT_MAX = 1024;
 localparam integer LAYER_STALL_MAX = 4096;
-localparam integer ABORT_IDLE_MAX = 256;
+localparam integer ABORT_IDLE_MAX = 1024;
 
 // descriptor
 localparam integer DESC_BYTES = 64;

@@ -181,8 +181,8 @@
       1: return "exp_first_q";
       2: return "rec_q";
       3: return "wr_ptr_q";
-      4: return "head_ptr_q";
-      5: return "rd_ptr_q";
+      4: return "exp_idx_q";
+      5: return "exp_par_q";
       6: return "pixel_q";
       default: return "?";
     endcase
