@@ -146,7 +146,8 @@ module mnt_tb_inject #(
           {SITE_SYN_ROW_SYN, 1'b0} : `MNT_TOUCH(tb.dut.u_acc.u_syn_a.g_row[k].row_syn_q)
           {SITE_SYN_ROW_SYN, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.g_row[k].row_syn_q)
           {SITE_RCK_LANE, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].lane_q)
-          {SITE_RCK_REF, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].ref_q)
+          // the lanes hold a tile's reference until the accumulator takes it
+          {SITE_RCK_REF, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].lane_q)
           default: ;
         endcase
   end

@@ -32,163 +32,122 @@ module mnt_rck #(
 
   localparam integer SUMS_W = N * ISUM_W;
   localparam integer PROD_W = 8 + ISUM_W;
-  localparam integer FLIGHT_W = LOG_N + 1;
   localparam [LOG_N-1:0] LAST_ROW = N[LOG_N-1:0] - 1'b1;
 
-  // two pass entries, one read while the feeder fills the other
-  reg [1:0] ent_valid_q;
-  reg [1:0] ent_issued_q;
-  reg [1:0] ent_first_q;
-  reg [1:0] ent_last_q;
-  reg [1:0] ent_bank_q;
-  reg [SLOT_W-1:0] ent_slot_q[0:1];
-  reg [SUMS_W-1:0] ent_sums_q[0:1];
-  reg fill_sel_q;
-  reg issue_sel_q;
-  reg ret_sel_q;
+  // pass entry
+  reg ent_valid_q;
+  reg ent_issued_q;
+  reg ent_first_q;
+  reg ent_last_q;
+  reg ent_bank_q;
+  reg [SLOT_W-1:0] ent_slot_q;
+  reg [SUMS_W-1:0] ent_sums_q;
 
   // read issue and return
   reg [LOG_N-1:0] issue_row_q;
   reg [LOG_N-1:0] ret_row_q;
-  reg [FLIGHT_W-1:0] flight_q;
-  reg final_flight_q;
 
-  // result
+  // result, held in the lanes until it is taken
   reg out_valid_q;
   reg out_bank_q;
 
   wire accept = act_rck_valid_i && rck_act_ready_o;
   wire issue_fire = rck_wgt_rd_valid_o && wgt_rck_rd_ready_i;
-  wire take = wgt_rck_rd_data_valid_i && !cmd_abort_i;
-
-  // the last row of a tile waits until the result register is free
-  wire issue_final = (issue_row_q == LAST_ROW) && ent_last_q[issue_sel_q];
-  wire issue_blocked = issue_final && (out_valid_q || final_flight_q);
-
+  wire take = wgt_rck_rd_data_valid_i && ent_valid_q && !cmd_abort_i;
   wire ret_last_row = (ret_row_q == LAST_ROW);
-  wire clear = ent_first_q[ret_sel_q] && (ret_row_q == {LOG_N{1'b0}});
-  wire finish = take && ret_last_row && ent_last_q[ret_sel_q];
-  wire [SUMS_W-1:0] ret_sums = ent_sums_q[ret_sel_q];
-  wire [ISUM_W-1:0] head_sum = ret_sums[ISUM_W-1:0];
+  wire clear = take && ent_first_q && (ret_row_q == {LOG_N{1'b0}});
+  wire finish = take && ret_last_row && ent_last_q;
 
-  assign rck_act_ready_o = cmd_abort_i || !ent_valid_q[fill_sel_q];
-  assign rck_wgt_rd_valid_o = !cmd_abort_i && ent_valid_q[issue_sel_q] &&
-      !ent_issued_q[issue_sel_q] && !issue_blocked;
-  assign rck_wgt_rd_slot_o = ent_slot_q[issue_sel_q];
+  // no read is issued while a result is held, because the lanes hold it
+  assign rck_act_ready_o = cmd_abort_i || !ent_valid_q;
+  assign rck_wgt_rd_valid_o = ent_valid_q && !ent_issued_q && !out_valid_q && !cmd_abort_i;
+  assign rck_wgt_rd_slot_o = ent_slot_q;
   assign rck_wgt_rd_row_o = issue_row_q;
 
-  // entries, issue and return
+  // entry, issue and return
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q <= 2'b00;
-      ent_issued_q <= 2'b00;
-      ent_first_q <= 2'b00;
-      ent_last_q <= 2'b00;
-      ent_bank_q <= 2'b00;
-      fill_sel_q <= 1'b0;
-      issue_sel_q <= 1'b0;
-      ret_sel_q <= 1'b0;
+      ent_valid_q <= 1'b0;
+      ent_issued_q <= 1'b0;
+      ent_first_q <= 1'b0;
+      ent_last_q <= 1'b0;
+      ent_bank_q <= 1'b0;
       issue_row_q <= {LOG_N{1'b0}};
       ret_row_q <= {LOG_N{1'b0}};
-      final_flight_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_bank_q <= 1'b0;
     end else if (cmd_abort_i) begin
-      ent_valid_q <= 2'b00;
-      ent_issued_q <= 2'b00;
-      fill_sel_q <= 1'b0;
-      issue_sel_q <= 1'b0;
-      ret_sel_q <= 1'b0;
+      ent_valid_q <= 1'b0;
+      ent_issued_q <= 1'b0;
       issue_row_q <= {LOG_N{1'b0}};
       ret_row_q <= {LOG_N{1'b0}};
-      final_flight_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
+      // both row counters restart with every pass
       if (accept) begin
-        ent_valid_q[fill_sel_q] <= 1'b1;
-        ent_first_q[fill_sel_q] <= act_rck_first_i;
-        ent_last_q[fill_sel_q] <= act_rck_last_i;
-        ent_bank_q[fill_sel_q] <= act_rck_bank_i;
-        fill_sel_q <= !fill_sel_q;
-      end
-
-      if (issue_fire) begin
-        issue_row_q <= issue_row_q + 1'b1;
-        if (issue_row_q == LAST_ROW) begin
-          ent_issued_q[issue_sel_q] <= 1'b1;
-          issue_sel_q <= !issue_sel_q;
+        ent_valid_q <= 1'b1;
+        ent_issued_q <= 1'b0;
+        ent_first_q <= act_rck_first_i;
+        ent_last_q <= act_rck_last_i;
+        ent_bank_q <= act_rck_bank_i;
+        issue_row_q <= {LOG_N{1'b0}};
+        ret_row_q <= {LOG_N{1'b0}};
+      end else begin
+        if (issue_fire) begin
+          issue_row_q <= issue_row_q + 1'b1;
+          if (issue_row_q == LAST_ROW) begin
+            ent_issued_q <= 1'b1;
+          end
         end
-        if (issue_final) begin
-          final_flight_q <= 1'b1;
-        end
-      end
-
-      if (take) begin
-        ret_row_q <= ret_row_q + 1'b1;
-        if (ret_last_row) begin
-          ent_valid_q[ret_sel_q] <= 1'b0;
-          ent_issued_q[ret_sel_q] <= 1'b0;
-          ret_sel_q <= !ret_sel_q;
+        if (take) begin
+          ret_row_q <= ret_row_q + 1'b1;
+          if (ret_last_row) begin
+            ent_valid_q <= 1'b0;
+          end
         end
       end
 
       if (finish) begin
-        final_flight_q <= 1'b0;
         out_valid_q <= 1'b1;
-        out_bank_q <= ent_bank_q[ret_sel_q];
+        out_bank_q  <= ent_bank_q;
       end else if (acc_rck_ready_i) begin
         out_valid_q <= 1'b0;
       end
     end
   end
 
-  // reads still owed by the weight loader, counted through an abort
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flight_q <= {FLIGHT_W{1'b0}};
-    end else begin
-      flight_q <= flight_q + {{(FLIGHT_W - 1) {1'b0}}, issue_fire} -
-          {{(FLIGHT_W - 1) {1'b0}}, wgt_rck_rd_data_valid_i};
-    end
-  end
-
-  // sums of the returning entry shift down one row per read
+  // sums shift down one row per read
   always @(posedge clk_i) begin
-    if (accept && !cmd_abort_i) begin
-      ent_sums_q[fill_sel_q] <= act_rck_sums_i;
-      ent_slot_q[fill_sel_q] <= act_rck_slot_i;
-    end
-    if (take) begin
-      ent_sums_q[ret_sel_q] <= {{ISUM_W{1'b0}}, ret_sums[SUMS_W-1:ISUM_W]};
+    if (accept) begin
+      ent_sums_q <= act_rck_sums_i;
+      ent_slot_q <= act_rck_slot_i;
+    end else if (take) begin
+      ent_sums_q <= {{ISUM_W{1'b0}}, ent_sums_q[SUMS_W-1:ISUM_W]};
     end
   end
 
-  // lanes
+  // a zero sum outside a take leaves every lane as it is
+  wire [ISUM_W-1:0] head_sum = take ? ent_sums_q[ISUM_W-1:0] : {ISUM_W{1'b0}};
+
+  // lanes, each product exact and the sum modulo 2^32
   genvar lane;
   generate
     for (lane = 0; lane < N; lane = lane + 1) begin : g_lane
       reg [ACC_W-1:0] lane_q;
-      reg [ACC_W-1:0] ref_q;
       wire signed [7:0] weight = wgt_rck_rd_data_i[8*lane+:8];
       wire signed [PROD_W-1:0] product = weight * $signed(head_sum);
       wire [ACC_W-1:0] base = clear ? {ACC_W{1'b0}} : lane_q;
-      wire [ACC_W-1:0] total = base + {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
 
       always @(posedge clk_i) begin
-        if (take) begin
-          lane_q <= total;
-        end
-        if (finish) begin
-          ref_q <= total;
-        end
+        lane_q <= base + {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
       end
 
-      assign rck_acc_ref_o[ACC_W*lane+:ACC_W] = ref_q;
+      assign rck_acc_ref_o[ACC_W*lane+:ACC_W] = lane_q;
     end
   endgenerate
 
   assign rck_acc_valid_o = out_valid_q;
   assign rck_acc_bank_o = out_bank_q;
-  assign rck_idle_o = (ent_valid_q == 2'b00) && !out_valid_q && (flight_q == {FLIGHT_W{1'b0}});
+  assign rck_idle_o = !ent_valid_q && !out_valid_q;
 
 endmodule

@@ -26,9 +26,8 @@ module mnt_rck_chk #(
     input logic [32*N-1:0] rck_acc_ref_o,
     input logic            rck_acc_bank_o,
 
-    input logic [1:0] ent_valid_q,
-    input logic       out_valid_q,
-    input logic       final_flight_q
+    input logic ent_valid_q,
+    input logic out_valid_q
 );
 
   `include "mnt_params.vh"
@@ -102,9 +101,9 @@ module mnt_rck_chk #(
   assert property (rck_acc_valid_o && !acc_rck_ready_i |=>
       rck_acc_valid_o && ref_payload == ref_payload_q);
 
-  // pass buffer
-  a_two_passes :
-  assert property (passes <= 2 && passes == int'(ent_valid_q[0]) + int'(ent_valid_q[1]));
+  // pass entry
+  a_one_pass :
+  assert property (passes <= 1 && passes == int'(ent_valid_q));
 
   // rows are read in order, a pass's rows only while it is held
   a_row_order :
@@ -117,16 +116,36 @@ module mnt_rck_chk #(
   // a last pass taken by an idle checker meets the latency bound, the loader never holds a
   // read for more than one cycle of each shadow load
   a_ref_latency :
-  assert property (sums_hs && act_rck_last_i && ent_valid_q == 2'b00 && !out_valid_q |->
+  assert property (sums_hs && act_rck_last_i && !ent_valid_q && !out_valid_q |->
       ##[1:RCK_MAX_LAT] rck_acc_valid_o);
 
-  // one result in flight
-  a_result_single :
-  assert property (!(out_valid_q && final_flight_q));
+  // the lanes hold a result until it is taken
+  a_rd_after_result :
+  assert property (rd_hs |-> !out_valid_q);
+  a_result_kept :
+  assert property (out_valid_q |-> !wgt_rck_rd_data_valid_i);
 
   // idle means nothing owed
   a_idle :
   assert property (rck_idle_o |-> owed == 0 && passes == 0 && !rck_acc_valid_o);
+
+  // under abort the checker is idle within the bound whatever its state, and stays idle
+  int abort_cycles;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_cycles <= 0;
+    end else if (!cmd_abort_i) begin
+      abort_cycles <= 0;
+    end else if (abort_cycles < ABORT_IDLE_MAX) begin
+      abort_cycles <= abort_cycles + 1;
+    end
+  end
+
+  a_abort_idle :
+  assert property (disable iff (!live_q || !rst_ni) abort_cycles >= ABORT_IDLE_MAX |-> rck_idle_o);
+  a_abort_stays_idle :
+  assert property (disable iff (!live_q || !rst_ni) cmd_abort_i && rck_idle_o |=>
+      rck_idle_o || !cmd_abort_i);
 
 endmodule
 
@@ -154,6 +173,5 @@ bind mnt_rck mnt_rck_chk #(
     .rck_acc_ref_o          (rck_acc_ref_o),
     .rck_acc_bank_o         (rck_acc_bank_o),
     .ent_valid_q            (ent_valid_q),
-    .out_valid_q            (out_valid_q),
-    .final_flight_q         (final_flight_q)
+    .out_valid_q            (out_valid_q)
 );

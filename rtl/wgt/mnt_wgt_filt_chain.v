@@ -9,41 +9,40 @@ module mnt_wgt_filt_chain #(
 
   `include "mnt_params.vh"
 
-  // the chain is cut in half, the upper bytes wait one cycle
+  // two chains of half a row each in the first cycle, their sum in the second
   localparam integer HALF = N / 2;
+  localparam integer HALF_W = 8 + $clog2(HALF);
 
-  reg [FILT_W-1:0] half_q;
-  reg [8*HALF-1:0] upper_q;
+  reg [HALF_W-1:0] lower_q;
+  reg [HALF_W-1:0] upper_q;
   reg [FILT_W-1:0] sum_q;
 
+  genvar part;
   genvar index;
   generate
-    for (index = 0; index < N; index = index + 1) begin : g_link
-      wire [7:0] value;
-      wire [FILT_W-1:0] extended = {{(FILT_W - 8) {value[7]}}, value};
-      wire [FILT_W-1:0] running;
+    for (part = 0; part < 2; part = part + 1) begin : g_part
+      for (index = 0; index < HALF; index = index + 1) begin : g_link
+        localparam integer LINK_W = 8 + $clog2(index + 1);
+        wire [7:0] value = data_i[8*(part*HALF+index)+:8];
+        wire [LINK_W-1:0] running;
 
-      if (index < HALF) begin : g_lower
-        assign value = data_i[8*index+:8];
-      end else begin : g_upper
-        assign value = upper_q[8*(index-HALF)+:8];
-      end
-
-      if (index == 0) begin : g_head
-        assign running = extended;
-      end else if (index == HALF) begin : g_resume
-        assign running = half_q + extended;
-      end else begin : g_body
-        assign running = g_link[index-1].running + extended;
+        if (index == 0) begin : g_head
+          assign running = value;
+        end else begin : g_body
+          localparam integer PREV_W = 8 + $clog2(index);
+          wire [PREV_W-1:0] previous = g_link[index-1].running;
+          assign running = {{(LINK_W - PREV_W) {previous[PREV_W-1]}}, previous} +
+              {{(LINK_W - 8) {value[7]}}, value};
+        end
       end
     end
   endgenerate
 
   always @(posedge clk_i) begin
     if (en_i) begin
-      half_q  <= g_link[HALF-1].running;
-      upper_q <= data_i[8*N-1:8*HALF];
-      sum_q   <= g_link[N-1].running;
+      lower_q <= g_part[0].g_link[HALF-1].running;
+      upper_q <= g_part[1].g_link[HALF-1].running;
+      sum_q   <= {lower_q[HALF_W-1], lower_q} + {upper_q[HALF_W-1], upper_q};
     end
   end
 
