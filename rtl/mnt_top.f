@@ -24,6 +24,7 @@ rtl/act/mnt_act_sp.v
 rtl/act/mnt_act_walk.v
 rtl/wgt/mnt_wgt.v
 rtl/wgt/mnt_wgt_filt_chain.v
+rtl/wgt/mnt_wgt_poschk.v
 rtl/wgt/mnt_wgt_filt_tree.v
 rtl/wgt/mnt_wgt_rowchk.v
 rtl/rck/mnt_rck.v

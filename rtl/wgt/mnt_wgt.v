@@ -95,6 +95,8 @@ module mnt_wgt #(
   reg [OFFSET_W-1:0] load_offset_q;
   reg load_err_q;
   reg load_done_q;
+  reg load_open_q;
+  wire pos_fault;
 
   // dma requests
   reg [ADDR_W-1:0] req_addr_q;
@@ -213,7 +215,8 @@ module mnt_wgt #(
   wire commit_free = !sh_rd_active_q && !(rck_grant && (rck_odd == commit_odd));
 
   assign wgt_rck_rd_ready_o = !rck_clash;
-  assign commit = beat_v_s3 && (filt_match || retry_q) && commit_free && !cmd_abort_i;
+  assign commit = beat_v_s3 && (filt_match || retry_q) && commit_free && !cmd_abort_i &&
+      (load_state_q == LOAD_RUN);
 
   wire even_sh = sh_rd_active_q && !sh_odd;
   wire odd_sh = sh_rd_active_q && sh_odd;
@@ -232,12 +235,13 @@ module mnt_wgt #(
   wire [WROW_W-1:0] filt_addr = sh_rd_active_q ? {sh_rd_slot_q, sh_rd_row_q} :
       {commit_slot_q, commit_row_q};
 
-  // load state
+  // load state, which leaves idle only while a command is open
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_state_q <= LOAD_IDLE;
       load_err_q <= 1'b0;
       load_done_q <= 1'b0;
+      load_open_q <= 1'b0;
       req_left_q <= {BEATS_W{1'b0}};
       commit_left_q <= {BEATS_W{1'b0}};
       commit_slot_q <= {SLOT_W{1'b0}};
@@ -246,9 +250,18 @@ module mnt_wgt #(
       load_done_q <= 1'b0;
       if (cmd_abort_i) begin
         load_state_q <= LOAD_IDLE;
+        load_open_q <= 1'b0;
         req_left_q <= {BEATS_W{1'b0}};
         commit_left_q <= {BEATS_W{1'b0}};
+      end else if (!load_open_q && (load_state_q != LOAD_IDLE)) begin
+        load_state_q <= LOAD_IDLE;
       end else begin
+        if (load_accept) begin
+          load_open_q <= 1'b1;
+        end else if (wgt_cmd_load_done_o) begin
+          load_open_q <= 1'b0;
+        end
+
         case (load_state_q)
           LOAD_IDLE: begin
             if (load_accept) begin
@@ -284,7 +297,7 @@ module mnt_wgt #(
             end
           end
         endcase
-        if (beat_arrive && dma_rd_err_i) begin
+        if ((beat_arrive && dma_rd_err_i) || pos_fault) begin
           load_err_q <= 1'b1;
         end
       end
@@ -579,6 +592,28 @@ module mnt_wgt #(
       .rdata_o(filt_rdata)
   );
 
+  // request address and commit position against the beats still to go
+  mnt_wgt_poschk #(
+      .N(N)
+  ) u_poschk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (load_accept),
+      .first_slot_i (cmd_wgt_load_slot_i),
+      .passes_i     (cmd_cfg_passes_i),
+      .addr_load_i  (load_state_q == LOAD_ADDR),
+      .base_i       (cmd_cfg_wgt_base_i),
+      .offset_i     (load_offset_q),
+      .req_fire_i   (req_fire),
+      .req_addr_i   (req_addr_q),
+      .req_left_i   (req_left_q),
+      .commit_i     (commit),
+      .commit_slot_i(commit_slot_q),
+      .commit_row_i (commit_row_q),
+      .commit_left_i(commit_left_q[LOG_N+SLOT_W-1:0]),
+      .fault_o      (pos_fault)
+  );
+
   mnt_wgt_rowchk #(
       .N(N)
   ) u_rowchk (
@@ -594,7 +629,8 @@ module mnt_wgt #(
       .busy_o       (rowchk_busy)
   );
 
-  assign wgt_cmd_load_done_o = load_done_q;
+  // a position fault of the last beat arrives together with the done
+  assign wgt_cmd_load_done_o = load_done_q && load_open_q && !pos_fault;
   assign wgt_idle_o = (load_state_q == LOAD_IDLE) && (pend_beats_q == {LAND_PTR_W{1'b0}}) &&
       !load_done_q && !req_pend_q && !armed_q && !sh_rd_active_q && !sh_v_s1 && !sh_valid_q &&
       !rck_v_s1 && !rck_valid_q && !rowchk_busy;

@@ -52,7 +52,8 @@ module mnt_wgt_chk #(
     input logic       odd_commit,
     input logic       commit,
     input logic       retry_q,
-    input logic       filt_match
+    input logic       filt_match,
+    input logic       pos_fault
 );
 
   `include "mnt_params.vh"
@@ -236,6 +237,28 @@ module mnt_wgt_chk #(
   a_idle :
   assert property (wgt_idle_o |-> owed == 0 && !load_open_q);
 
+  // request addresses and commit positions agree with the beats still to go
+  a_position :
+  assert property (!pos_fault);
+
+  // under abort the loader is idle within the bound whatever its state, and stays idle
+  int abort_cycles;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_cycles <= 0;
+    end else if (!cmd_abort_i) begin
+      abort_cycles <= 0;
+    end else if (abort_cycles < ABORT_IDLE_MAX) begin
+      abort_cycles <= abort_cycles + 1;
+    end
+  end
+
+  a_abort_idle :
+  assert property (disable iff (!live_q || !rst_ni) abort_cycles >= ABORT_IDLE_MAX |-> wgt_idle_o);
+  a_abort_stays_idle :
+  assert property (disable iff (!live_q || !rst_ni) cmd_abort_i && wgt_idle_o |=>
+      wgt_idle_o || !cmd_abort_i);
+
 endmodule
 
 bind mnt_wgt mnt_wgt_chk #(
@@ -285,5 +308,6 @@ bind mnt_wgt mnt_wgt_chk #(
     .odd_commit             (odd_commit),
     .commit                 (commit),
     .retry_q                (retry_q),
-    .filt_match             (filt_match)
+    .filt_match             (filt_match),
+    .pos_fault              (pos_fault)
 );

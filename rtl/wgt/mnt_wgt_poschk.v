@@ -1,0 +1,73 @@
+module mnt_wgt_poschk #(
+    parameter integer N = 32
+) (
+    input wire clk_i,
+    input wire rst_ni,
+
+    input wire        start_i,
+    input wire [ 5:0] first_slot_i,
+    input wire [ 6:0] passes_i,
+    input wire        addr_load_i,
+    input wire [31:0] base_i,
+    input wire [15:0] offset_i,
+
+    input wire                   req_fire_i,
+    input wire [           31:0] req_addr_i,
+    input wire [7+$clog2(N)-1:0] req_left_i,
+
+    input wire                 commit_i,
+    input wire [          5:0] commit_slot_i,
+    input wire [$clog2(N)-1:0] commit_row_i,
+    input wire [$clog2(N)+5:0] commit_left_i,
+
+    output wire fault_o
+);
+
+  `include "mnt_params.vh"
+
+  localparam integer BEATS_W = PASS_W + LOG_N;
+  localparam integer OFFSET_W = KG_W + PASS_W;
+  localparam integer SLOT_END_W = OFFSET_W + 1;
+
+  reg [SLOT_W-1:0] end_slot_q;
+  reg [ADDR_W-1:0] end_addr_q;
+  reg fault_q;
+
+  // one past the last slot and one past the last byte of the load, from the command
+  wire [SLOT_END_W-1:0] end_offset = {1'b0, offset_i} + {{(SLOT_END_W - PASS_W) {1'b0}}, passes_i};
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_slot_q <= {SLOT_W{1'b0}};
+      end_addr_q <= {ADDR_W{1'b0}};
+    end else begin
+      if (start_i) begin
+        end_slot_q <= first_slot_i + passes_i[SLOT_W-1:0];
+      end
+      if (addr_load_i) begin
+        end_addr_q <= base_i + {{(ADDR_W - SLOT_END_W - 2 * LOG_N) {1'b0}}, end_offset,
+                                {(2 * LOG_N) {1'b0}}};
+      end
+    end
+  end
+
+  // the request address and the commit position both follow from the beats still to go
+  wire [ADDR_W-1:0] req_end = req_addr_i + {{(ADDR_W - BEATS_W - BEAT_SHIFT) {1'b0}}, req_left_i,
+                                            {BEAT_SHIFT{1'b0}}};
+  wire [LOG_N-1:0] row_end = commit_row_i + commit_left_i[LOG_N-1:0];
+  wire [SLOT_W-1:0] slot_end = commit_slot_i + commit_left_i[LOG_N+:SLOT_W] +
+      {{(SLOT_W - 1) {1'b0}}, (commit_row_i != {LOG_N{1'b0}})};
+  wire req_bad = req_fire_i && (req_end != end_addr_q);
+  wire commit_bad = commit_i && ((row_end != {LOG_N{1'b0}}) || (slot_end != end_slot_q));
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+    end else begin
+      fault_q <= req_bad || commit_bad;
+    end
+  end
+
+  assign fault_o = fault_q;
+
+endmodule
