@@ -592,7 +592,7 @@ module mnt_wgt #(
       .rdata_o(filt_rdata)
   );
 
-  // request address and commit position against the beats still to go
+  // request address, commit position and landing counts
   mnt_wgt_poschk #(
       .N(N)
   ) u_poschk (
@@ -611,6 +611,12 @@ module mnt_wgt #(
       .commit_slot_i(commit_slot_q),
       .commit_row_i (commit_row_q),
       .commit_left_i(commit_left_q[LOG_N+SLOT_W-1:0]),
+      .land_resv_i  (resv_q),
+      .land_pend_i  (pend_beats_q),
+      .land_wr_i    (land_wr_q),
+      .land_feed_i  (feed_ptr_q),
+      .land_commit_i(commit_ptr_q),
+      .pipe_valid_i ({beat_v_s3, beat_v_s2, beat_v_s1}),
       .fault_o      (pos_fault)
   );
 
@@ -630,7 +636,8 @@ module mnt_wgt #(
   );
 
   // a position fault of the last beat arrives together with the done
-  assign wgt_cmd_load_done_o = load_done_q && load_open_q && !pos_fault;
+  assign wgt_cmd_load_done_o = load_done_q && load_open_q && (load_state_q == LOAD_IDLE) &&
+      !pos_fault;
   assign wgt_idle_o = (load_state_q == LOAD_IDLE) && (pend_beats_q == {LAND_PTR_W{1'b0}}) &&
       !load_done_q && !req_pend_q && !armed_q && !sh_rd_active_q && !sh_v_s1 && !sh_valid_q &&
       !rck_v_s1 && !rck_valid_q && !rowchk_busy;

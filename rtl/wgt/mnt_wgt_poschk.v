@@ -20,6 +20,13 @@ module mnt_wgt_poschk #(
     input wire [$clog2(N)-1:0] commit_row_i,
     input wire [$clog2(N)+5:0] commit_left_i,
 
+    input wire [5:0] land_resv_i,
+    input wire [5:0] land_pend_i,
+    input wire [5:0] land_wr_i,
+    input wire [5:0] land_feed_i,
+    input wire [5:0] land_commit_i,
+    input wire [2:0] pipe_valid_i,
+
     output wire fault_o
 );
 
@@ -60,11 +67,19 @@ module mnt_wgt_poschk #(
   wire req_bad = req_fire_i && (req_end != end_addr_q);
   wire commit_bad = commit_i && ((row_end != {LOG_N{1'b0}}) || (slot_end != end_slot_q));
 
+  // beats landed and not committed, counted twice, and beats in the builders, counted twice
+  wire [5:0] landed_by_resv = land_resv_i - land_pend_i;
+  wire [5:0] landed_by_ptr = land_wr_i - land_commit_i;
+  wire [5:0] fed_by_ptr = land_feed_i - land_commit_i;
+  wire [5:0] fed_by_stage = {5'd0, pipe_valid_i[0]} + {5'd0, pipe_valid_i[1]} +
+      {5'd0, pipe_valid_i[2]};
+  wire land_bad = (landed_by_resv != landed_by_ptr) || (fed_by_ptr != fed_by_stage);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= 1'b0;
     end else begin
-      fault_q <= req_bad || commit_bad;
+      fault_q <= req_bad || commit_bad || land_bad;
     end
   end
 
