@@ -94,7 +94,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit sums, both filter builders and the read-time row check, both syndrome copies with the verdict compare, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit sums, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, and the output stage's re-check of every drained pixel.
 
 Naming
 ------
@@ -135,6 +135,8 @@ Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cmd_wgt_load`` (k-group g, first slot s) makes the weight loader fetch the P slots of k-group g from ``WGT_BASE + g · P · N²`` into slots s to s + P − 1 modulo 64, build both filter copies, and pulse ``wgt_cmd_load_done``. With P ≤ 32 k-group g uses first slot 32 · (g mod 2), so the next k-group loads while the current one runs. With P > 32 every k-group uses first slot 0 and loads only after the previous one is released. ``cmd_out_param`` (k-group g) makes the output stage fetch the 9 parameter beats of k-group g into buffer g mod 2 and pulse ``out_cmd_param_done``. No parameters are loaded for a raw INT32 layer. A k-group is resident when both have completed.
+
+The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` compares every request address, plus the bytes still to be requested, with the end address taken from the command, and every commit position, plus the beats still to be committed, with the end slot taken from the command. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags). Any disagreement keeps the load from reporting done, so the k-group never becomes resident and the layer ends through the stall bound. The load state leaves idle only while a command is open, rows are committed only in the run state, and ``wgt_cmd_load_done`` is given only for an open command from the idle state.
 
 Tile jobs
 ~~~~~~~~~
@@ -179,6 +181,12 @@ Row checker
 ~~~~~~~~~~~
 
 For each pass the row checker reads the N rows of the pass's slot from the weight loader (``rck_wgt_rd``, request with the slot and row, then data with its own valid, in request order) and adds ``w[r][k] · S[r]`` into lane k, modulo 2^32. Lanes are cleared at a tile's first pass, and after the last pass the tile's row reference is presented to the accumulator (``rck_acc``, valid/ready, N words and the bank) no later than ``RCK_MAX_LAT`` cycles after the last pass's sums were accepted, provided the weight loader grants the reads.
+
+The checker holds one pass at a time. The sums of the pass are taken into a single entry and shift down by one row with every returned read, so the sum of the current row always sits in the lowest ``ISUM_W`` bits of a register. Each of the N lanes multiplies its weight byte by that sum in one cycle, with the exact product width of 8 + ``ISUM_W`` bits, and adds the sign-extended product into its 32-bit register. Outside a returned read the sum is forced to zero, so the lanes keep their value without a hold multiplexer. The lanes also hold the finished reference while it is presented, and no read is issued until the accumulator has taken it, which happens at the tile end.
+
+A pass's sums are accepted in the cycle after the previous pass's last row has returned, so the checker takes N + 3 cycles per pass, and one more when a shadow load delays one of its reads. That is no more than the shortest pass period that the shadow load allows (``ARR_SWAP_GUARD`` + ``ARR_SH_LAT`` + 1 cycles), and the feeder's two sum buffers absorb the wait for a reference.
+
+Both row counters restart when a pass is accepted, and returned data is taken only while a pass is held. A corrupted count or flag therefore gives a wrong reference, which the accumulator flags, or leaves the checker waiting, which a progress bound ends. The checker is idle when it holds neither a pass nor a result, and under ``cmd_abort`` it clears both in the first cycle. Reads still in the weight loader's pipeline are covered by the loader's own idle.
 
 Accumulator and verdict
 ~~~~~~~~~~~~~~~~~~~~~~~

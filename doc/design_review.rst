@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again. DR-20 to DR-22 came from going through the control registers of the row checker and the weight loader one bit at a time.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +107,18 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A value whose bank disagrees with the pass record is not presented to the accumulator, and the record's bank is flagged.
      - ``fault_side_bank_early_n8``, ``fault_side_bank_early_n32``
+   * - DR-20
+     - A bit of the row checker's count of reads in flight flips. The count never returns to zero, the checker never reports idle, and the clean abort that the progress bounds start never ends.
+     - serious
+     - The checker's idle depends only on its pass and result flags, which the abort clears in its first cycle. Reads still in the weight loader's pipeline are covered by the loader's idle. Both units carry assertions that they are idle within ``ABORT_IDLE_MAX`` cycles of the abort.
+     - the assertions in every top-level test, among them ``top_abort_n8``
+   * - DR-21
+     - A bit of the weight loader's commit row, request address or landing write pointer flips during a load. The rows land in the wrong place, or a stale landing entry is committed, and each gets a filter entry built from what was stored. The array, the checksum column and the row checker all use the same wrong weights, every syndrome is zero, and wrong output is written as clean.
+     - serious
+     - The request address and the commit position are each compared with the end of the load taken from the command, and the landing and builder counts are kept two ways. A disagreement keeps the load from reporting done, so the layer ends through the stall bound.
+     - not covered yet: no regression test injects into the load counters. An injected flip of the commit row and of the landing write pointer was seen to raise the position fault and hold back done.
+   * - DR-22
+     - The weight loader's done register flips while a load runs. The command processor marks the k-group resident, and passes read slots that still hold an earlier k-group's weights with their own filter entries, so nothing is flagged.
+     - serious
+     - Done is given only for an open load command and only from the idle state, and the load state leaves idle only while a command is open.
+     - not covered yet: no regression test injects into the load state. An injected flip of the done register during a load was seen to leave the layer correct.
