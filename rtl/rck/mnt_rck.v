@@ -126,8 +126,8 @@ module mnt_rck #(
     end
   end
 
-  // a zero sum outside a take leaves every lane as it is
-  wire [ISUM_W-1:0] head_sum = take ? ent_sums_q[ISUM_W-1:0] : {ISUM_W{1'b0}};
+  // the weight loader drives zero data between reads, so the lanes need no hold
+  wire [ISUM_W-1:0] head_sum = ent_sums_q[ISUM_W-1:0];
 
   // lanes, each product exact and the sum modulo 2^32
   genvar lane;

@@ -542,8 +542,14 @@ module mnt_wgt #(
     if (rck_grant) begin
       rck_odd_s1 <= rck_odd;
     end
+  end
+
+  // zero between reads, which the row checker's lanes rely on to keep their value
+  always @(posedge clk_i) begin
     if (rck_v_s1) begin
       rck_data_q <= rck_odd_s1 ? odd_rdata : even_rdata;
+    end else begin
+      rck_data_q <= {WORD_W{1'b0}};
     end
   end
 

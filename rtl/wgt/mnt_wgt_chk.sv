@@ -38,6 +38,7 @@ module mnt_wgt_chk #(
     input logic [          5:0] rck_wgt_rd_slot_i,
     input logic [$clog2(N)-1:0] rck_wgt_rd_row_i,
     input logic                 wgt_rck_rd_data_valid_o,
+    input logic [      8*N-1:0] wgt_rck_rd_data_o,
 
     input logic [5:0] land_wr_q,
     input logic [5:0] commit_ptr_q,
@@ -222,6 +223,8 @@ module mnt_wgt_chk #(
   assert property (rck_hs |-> ##2 wgt_rck_rd_data_valid_o);
   a_rck_expected :
   assert property (wgt_rck_rd_data_valid_o |-> $past(rck_hs, 2));
+  a_rck_zero :
+  assert property (!wgt_rck_rd_data_valid_o |-> wgt_rck_rd_data_o == '0);
 
   // store ports have one user a cycle, so the row checker never shares the shadow load's bank
   a_even_port :
@@ -295,6 +298,7 @@ bind mnt_wgt mnt_wgt_chk #(
     .rck_wgt_rd_slot_i      (rck_wgt_rd_slot_i),
     .rck_wgt_rd_row_i       (rck_wgt_rd_row_i),
     .wgt_rck_rd_data_valid_o(wgt_rck_rd_data_valid_o),
+    .wgt_rck_rd_data_o      (wgt_rck_rd_data_o),
     .land_wr_q              (land_wr_q),
     .commit_ptr_q           (commit_ptr_q),
     .req_pend_q             (req_pend_q),
