@@ -113,10 +113,10 @@ The architecture was reviewed before design work by readers who had only the req
      - The checker's idle depends only on its pass and result flags, which the abort clears in its first cycle. Reads still in the weight loader's pipeline are covered by the loader's idle. Both units carry assertions that they are idle within ``ABORT_IDLE_MAX`` cycles of the abort.
      - the assertions in every top-level test, among them ``top_abort_n8``
    * - DR-21
-     - A bit of the weight loader's commit row, request address or landing write pointer flips during a load. The rows land in the wrong place, or a stale landing entry is committed, and each gets a filter entry built from what was stored. The array, the checksum column and the row checker all use the same wrong weights, every syndrome is zero, and wrong output is written as clean.
+     - A bit of the weight loader's commit row, request address, landing write pointer or landing half select flips during a load. The rows land in the wrong place, or a stale landing entry is committed, and each gets a filter entry built from what was stored. The array, the checksum column and the row checker all use the same wrong weights, every syndrome is zero, and wrong output is written as clean.
      - serious
      - The request address and the commit position are each compared with the end of the load taken from the command, and the landing and builder counts are kept two ways. A disagreement keeps the load from reporting done, so the layer ends through the stall bound.
-     - not covered yet: no regression test injects into the load counters. An injected flip of the commit row and of the landing write pointer was seen to raise the position fault and hold back done.
+     - not covered yet: no regression test injects into the load counters. Injected flips of the commit row, the landing write pointer and the landing half select were seen to raise the position fault.
    * - DR-22
      - The weight loader's done register flips while a load runs. The command processor marks the k-group resident, and passes read slots that still hold an earlier k-group's weights with their own filter entries, so nothing is flagged.
      - serious

@@ -623,6 +623,7 @@ module mnt_wgt #(
       .land_feed_i  (feed_ptr_q),
       .land_commit_i(commit_ptr_q),
       .pipe_valid_i ({beat_v_s3, beat_v_s2, beat_v_s1}),
+      .feed_odd_i   (land_odd_s1),
       .fault_o      (pos_fault)
   );
 

@@ -26,6 +26,7 @@ module mnt_wgt_poschk #(
     input wire [5:0] land_feed_i,
     input wire [5:0] land_commit_i,
     input wire [2:0] pipe_valid_i,
+    input wire       feed_odd_i,
 
     output wire fault_o
 );
@@ -75,11 +76,14 @@ module mnt_wgt_poschk #(
       {5'd0, pipe_valid_i[2]};
   wire land_bad = (landed_by_resv != landed_by_ptr) || (fed_by_ptr != fed_by_stage);
 
+  // the beat in the first builder stage is the one before the feed pointer
+  wire half_bad = pipe_valid_i[0] && (feed_odd_i == land_feed_i[0]);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= 1'b0;
     end else begin
-      fault_q <= req_bad || commit_bad || land_bad;
+      fault_q <= req_bad || commit_bad || land_bad || half_bad;
     end
   end
 
