@@ -47,6 +47,10 @@ module mnt_rck #(
   reg [LOG_N-1:0] issue_row_q;
   reg [LOG_N-1:0] ret_row_q;
 
+  // product stage
+  reg clear_s1;
+  reg finish_s1;
+
   // result, held in the lanes until it is taken
   reg out_valid_q;
   reg out_bank_q;
@@ -58,9 +62,10 @@ module mnt_rck #(
   wire clear = take && ent_first_q && (ret_row_q == {LOG_N{1'b0}});
   wire finish = take && ret_last_row && ent_last_q;
 
-  // no read is issued while a result is held, because the lanes hold it
+  // no read is issued while a result is held or on its way, because the lanes hold it
   assign rck_act_ready_o = cmd_abort_i || !ent_valid_q;
-  assign rck_wgt_rd_valid_o = ent_valid_q && !ent_issued_q && !out_valid_q && !cmd_abort_i;
+  assign rck_wgt_rd_valid_o = ent_valid_q && !ent_issued_q && !finish_s1 && !out_valid_q &&
+      !cmd_abort_i;
   assign rck_wgt_rd_slot_o = ent_slot_q;
   assign rck_wgt_rd_row_o = issue_row_q;
 
@@ -74,6 +79,8 @@ module mnt_rck #(
       ent_bank_q <= 1'b0;
       issue_row_q <= {LOG_N{1'b0}};
       ret_row_q <= {LOG_N{1'b0}};
+      clear_s1 <= 1'b0;
+      finish_s1 <= 1'b0;
       out_valid_q <= 1'b0;
       out_bank_q <= 1'b0;
     end else if (cmd_abort_i) begin
@@ -81,6 +88,8 @@ module mnt_rck #(
       ent_issued_q <= 1'b0;
       issue_row_q <= {LOG_N{1'b0}};
       ret_row_q <= {LOG_N{1'b0}};
+      clear_s1 <= 1'b0;
+      finish_s1 <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       // both row counters restart with every pass
@@ -107,9 +116,14 @@ module mnt_rck #(
         end
       end
 
+      clear_s1  <= clear;
+      finish_s1 <= finish;
       if (finish) begin
+        out_bank_q <= ent_bank_q;
+      end
+
+      if (finish_s1) begin
         out_valid_q <= 1'b1;
-        out_bank_q  <= ent_bank_q;
       end else if (acc_rck_ready_i) begin
         out_valid_q <= 1'b0;
       end
@@ -129,17 +143,18 @@ module mnt_rck #(
   // the weight loader drives zero data between reads, so the lanes need no hold
   wire [ISUM_W-1:0] head_sum = ent_sums_q[ISUM_W-1:0];
 
-  // lanes, each product exact and the sum modulo 2^32
+  // lanes, the exact product in one cycle and the sum modulo 2^32 in the next
   genvar lane;
   generate
     for (lane = 0; lane < N; lane = lane + 1) begin : g_lane
+      reg [PROD_W-1:0] product_s1;
       reg [ACC_W-1:0] lane_q;
       wire signed [7:0] weight = wgt_rck_rd_data_i[8*lane+:8];
-      wire signed [PROD_W-1:0] product = weight * $signed(head_sum);
-      wire [ACC_W-1:0] base = clear ? {ACC_W{1'b0}} : lane_q;
+      wire [ACC_W-1:0] base = clear_s1 ? {ACC_W{1'b0}} : lane_q;
 
       always @(posedge clk_i) begin
-        lane_q <= base + {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
+        product_s1 <= weight * $signed(head_sum);
+        lane_q <= base + {{(ACC_W - PROD_W) {product_s1[PROD_W-1]}}, product_s1};
       end
 
       assign rck_acc_ref_o[ACC_W*lane+:ACC_W] = lane_q;
@@ -148,6 +163,6 @@ module mnt_rck #(
 
   assign rck_acc_valid_o = out_valid_q;
   assign rck_acc_bank_o = out_bank_q;
-  assign rck_idle_o = !ent_valid_q && !out_valid_q;
+  assign rck_idle_o = !ent_valid_q && !finish_s1 && !out_valid_q;
 
 endmodule
