@@ -182,7 +182,7 @@ Row checker
 
 For each pass the row checker reads the N rows of the pass's slot from the weight loader (``rck_wgt_rd``, request with the slot and row, then data with its own valid, in request order) and adds ``w[r][k] · S[r]`` into lane k, modulo 2^32. Lanes are cleared at a tile's first pass, and after the last pass the tile's row reference is presented to the accumulator (``rck_acc``, valid/ready, N words and the bank) no later than ``RCK_MAX_LAT`` cycles after the last pass's sums were accepted, provided the weight loader grants the reads.
 
-The checker holds one pass at a time. The sums of the pass are taken into a single entry and shift down by one row with every returned read, so the sum of the current row always sits in the lowest ``ISUM_W`` bits of a register. Each of the N lanes multiplies its weight byte by that sum into a product register of exactly 8 + ``ISUM_W`` bits, and in the next cycle adds the sign-extended product into its 32-bit register. A multiply and a 32-bit add do not fit one cycle together at the slow corner, so they are kept in separate stages. The weight loader drives zero read data in every cycle without a read valid, so the lanes keep their value without a hold multiplexer and the valid stays off the multiplier path. The lanes also hold the finished reference while it is presented, and no read is issued until the accumulator has taken it, which happens at the tile end.
+The checker holds one pass at a time. The sums of the pass are taken into a single entry and shift down by one row with every returned read, so the sum of the current row always sits in the lowest ``ISUM_W`` bits of a register. Each of the N lanes multiplies its weight byte by that sum into a product register of exactly 8 + ``ISUM_W`` bits. In the next cycle the product is added into the low 8 + ``ISUM_W`` bits of the lane's 32-bit sum, and one cycle later the high bits take the carry of that add less the product's sign, modulo 2^32. Only the high bits wrap, and no adder is wider than the product. The weight loader drives zero read data in every cycle without a read valid, so the lanes keep their value without a hold multiplexer and the valid stays off the multiplier path. The lanes also hold the finished reference while it is presented, and no read is issued until the accumulator has taken it, which happens at the tile end.
 
 A pass's sums are accepted in the cycle after the previous pass's last row has returned, so the checker takes N + 3 cycles per pass, and one more when a shadow load delays one of its reads. That is no more than the shortest pass period that the shadow load allows (``ARR_SWAP_GUARD`` + ``ARR_SH_LAT`` + 1 cycles), and the feeder's two sum buffers absorb the wait for a reference.
 

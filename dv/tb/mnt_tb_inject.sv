@@ -145,9 +145,11 @@ module mnt_tb_inject #(
           {SITE_SYN_ROW_SNAP, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.g_row[k].row_snap_q)
           {SITE_SYN_ROW_SYN, 1'b0} : `MNT_TOUCH(tb.dut.u_acc.u_syn_a.g_row[k].row_syn_q)
           {SITE_SYN_ROW_SYN, 1'b1} : `MNT_TOUCH(tb.dut.u_acc.u_syn_b.g_row[k].row_syn_q)
-          {SITE_RCK_LANE, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].lane_q)
+          {SITE_RCK_LANE, 1'b0} :
+          `MNT_TOUCH({tb.dut.u_rck.g_lane[k].high_q, tb.dut.u_rck.g_lane[k].low_q})
           // the lanes hold a tile's reference until the accumulator takes it
-          {SITE_RCK_REF, 1'b0} : `MNT_TOUCH(tb.dut.u_rck.g_lane[k].lane_q)
+          {SITE_RCK_REF, 1'b0} :
+          `MNT_TOUCH({tb.dut.u_rck.g_lane[k].high_q, tb.dut.u_rck.g_lane[k].low_q})
           default: ;
         endcase
   end

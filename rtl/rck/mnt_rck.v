@@ -47,9 +47,11 @@ module mnt_rck #(
   reg [LOG_N-1:0] issue_row_q;
   reg [LOG_N-1:0] ret_row_q;
 
-  // product stage
+  // product and carry stages
   reg clear_s1;
+  reg clear_s2;
   reg finish_s1;
+  reg finish_s2;
 
   // result, held in the lanes until it is taken
   reg out_valid_q;
@@ -64,8 +66,8 @@ module mnt_rck #(
 
   // no read is issued while a result is held or on its way, because the lanes hold it
   assign rck_act_ready_o = cmd_abort_i || !ent_valid_q;
-  assign rck_wgt_rd_valid_o = ent_valid_q && !ent_issued_q && !finish_s1 && !out_valid_q &&
-      !cmd_abort_i;
+  assign rck_wgt_rd_valid_o = ent_valid_q && !ent_issued_q && !finish_s1 && !finish_s2 &&
+      !out_valid_q && !cmd_abort_i;
   assign rck_wgt_rd_slot_o = ent_slot_q;
   assign rck_wgt_rd_row_o = issue_row_q;
 
@@ -80,7 +82,9 @@ module mnt_rck #(
       issue_row_q <= {LOG_N{1'b0}};
       ret_row_q <= {LOG_N{1'b0}};
       clear_s1 <= 1'b0;
+      clear_s2 <= 1'b0;
       finish_s1 <= 1'b0;
+      finish_s2 <= 1'b0;
       out_valid_q <= 1'b0;
       out_bank_q <= 1'b0;
     end else if (cmd_abort_i) begin
@@ -89,7 +93,9 @@ module mnt_rck #(
       issue_row_q <= {LOG_N{1'b0}};
       ret_row_q <= {LOG_N{1'b0}};
       clear_s1 <= 1'b0;
+      clear_s2 <= 1'b0;
       finish_s1 <= 1'b0;
+      finish_s2 <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       // both row counters restart with every pass
@@ -117,12 +123,14 @@ module mnt_rck #(
       end
 
       clear_s1  <= clear;
+      clear_s2  <= clear_s1;
       finish_s1 <= finish;
+      finish_s2 <= finish_s1;
       if (finish) begin
         out_bank_q <= ent_bank_q;
       end
 
-      if (finish_s1) begin
+      if (finish_s2) begin
         out_valid_q <= 1'b1;
       end else if (acc_rck_ready_i) begin
         out_valid_q <= 1'b0;
@@ -143,26 +151,37 @@ module mnt_rck #(
   // the weight loader drives zero data between reads, so the lanes need no hold
   wire [ISUM_W-1:0] head_sum = ent_sums_q[ISUM_W-1:0];
 
-  // lanes, the exact product in one cycle and the sum modulo 2^32 in the next
+  // lanes: the exact product in one cycle, the low bits of the sum in the next, and the high
+  // bits of the sum modulo 2^32 one cycle later from the low part's carry and the product's sign
+  localparam integer HIGH_W = ACC_W - PROD_W;
+
   genvar lane;
   generate
     for (lane = 0; lane < N; lane = lane + 1) begin : g_lane
       reg [PROD_W-1:0] product_s1;
-      reg [ACC_W-1:0] lane_q;
+      reg [PROD_W-1:0] low_q;
+      reg [HIGH_W-1:0] high_q;
+      reg carry_s2;
+      reg sign_s2;
       wire signed [7:0] weight = wgt_rck_rd_data_i[8*lane+:8];
-      wire [ACC_W-1:0] base = clear_s1 ? {ACC_W{1'b0}} : lane_q;
+      wire [PROD_W-1:0] low_base = clear_s1 ? {PROD_W{1'b0}} : low_q;
+      wire [PROD_W:0] low_sum = {1'b0, low_base} + {1'b0, product_s1};
+      wire [HIGH_W-1:0] high_base = clear_s2 ? {HIGH_W{1'b0}} : high_q;
 
       always @(posedge clk_i) begin
         product_s1 <= weight * $signed(head_sum);
-        lane_q <= base + {{(ACC_W - PROD_W) {product_s1[PROD_W-1]}}, product_s1};
+        low_q <= low_sum[PROD_W-1:0];
+        carry_s2 <= low_sum[PROD_W];
+        sign_s2 <= product_s1[PROD_W-1];
+        high_q <= high_base + {{(HIGH_W - 1) {1'b0}}, carry_s2} - {{(HIGH_W - 1) {1'b0}}, sign_s2};
       end
 
-      assign rck_acc_ref_o[ACC_W*lane+:ACC_W] = lane_q;
+      assign rck_acc_ref_o[ACC_W*lane+:ACC_W] = {high_q, low_q};
     end
   endgenerate
 
   assign rck_acc_valid_o = out_valid_q;
   assign rck_acc_bank_o = out_bank_q;
-  assign rck_idle_o = !ent_valid_q && !finish_s1 && !out_valid_q;
+  assign rck_idle_o = !ent_valid_q && !finish_s1 && !finish_s2 && !out_valid_q;
 
 endmodule

@@ -78,8 +78,8 @@
       SITE_SYN_ROW_SUM: return "syn row_sum_q";
       SITE_SYN_ROW_SNAP: return "syn row_snap_q";
       SITE_SYN_ROW_SYN: return "syn row_syn_q";
-      SITE_RCK_LANE: return "rck lane_q";
-      SITE_RCK_REF: return "rck lane_q, reference held";
+      SITE_RCK_LANE: return "rck lane";
+      SITE_RCK_REF: return "rck lane, reference held";
       SITE_WGT_STORE: return "weight store";
       SITE_FILT_STORE: return "filter store";
       SITE_FILT_TREE: return "filter tree sum_q";
