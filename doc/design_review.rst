@@ -142,3 +142,18 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A retry job is issued only while its k-group is resident. A corrupted record then stalls the layer, and the stall bound ends it as uncorrectable.
      - formal job ``cmd_sched`` (``retry_progress`` with the residency helpers). No top-level test plants this upset yet.
+   * - DR-27
+     - A bit of the row checker's count of reads in flight flips. The count never returns to zero, the checker never reports idle, and the clean abort that the progress bounds start never ends.
+     - serious
+     - The checker's idle depends only on its pass and result flags, which the abort clears in its first cycle. Reads still in the weight loader's pipeline are covered by the loader's idle. Both units carry assertions that they are idle within ``ABORT_IDLE_MAX`` cycles of the abort.
+     - the assertions in every top-level test, among them ``top_abort_n8``
+   * - DR-28
+     - A bit of the weight loader's commit row, request address, landing write pointer or landing half select flips during a load. The rows land in the wrong place, or a stale landing entry is committed, and each gets a filter entry built from what was stored. The array, the checksum column and the row checker all use the same wrong weights, every syndrome is zero, and wrong output is written as clean.
+     - serious
+     - The request address and the commit position are each compared with the end of the load taken from the command, and the landing and builder counts are kept two ways. A disagreement keeps the load from reporting done, so the layer ends through the stall bound.
+     - not covered yet: no regression test injects into the load counters. Injected flips of the commit row, the landing write pointer and the landing half select were seen to raise the position fault.
+   * - DR-29
+     - The weight loader's done register flips while a load runs. The command processor marks the k-group resident, and passes read slots that still hold an earlier k-group's weights with their own filter entries, so nothing is flagged.
+     - serious
+     - Done is given only for an open load command and only from the idle state, and the load state leaves idle only while a command is open.
+     - not covered yet: no regression test injects into the load state. An injected flip of the done register during a load was seen to leave the layer correct.

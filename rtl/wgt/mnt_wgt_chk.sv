@@ -38,6 +38,7 @@ module mnt_wgt_chk #(
     input logic [          5:0] rck_wgt_rd_slot_i,
     input logic [$clog2(N)-1:0] rck_wgt_rd_row_i,
     input logic                 wgt_rck_rd_data_valid_o,
+    input logic [      8*N-1:0] wgt_rck_rd_data_o,
 
     input logic [5:0] land_wr_q,
     input logic [5:0] commit_ptr_q,
@@ -52,7 +53,8 @@ module mnt_wgt_chk #(
     input logic       odd_commit,
     input logic       commit,
     input logic       retry_q,
-    input logic       filt_match
+    input logic       filt_match,
+    input logic       pos_fault
 );
 
   `include "mnt_params.vh"
@@ -221,6 +223,8 @@ module mnt_wgt_chk #(
   assert property (rck_hs |-> ##2 wgt_rck_rd_data_valid_o);
   a_rck_expected :
   assert property (wgt_rck_rd_data_valid_o |-> $past(rck_hs, 2));
+  a_rck_zero :
+  assert property (!wgt_rck_rd_data_valid_o |-> wgt_rck_rd_data_o == '0);
 
   // store ports have one user a cycle, so the row checker never shares the shadow load's bank
   a_even_port :
@@ -235,6 +239,28 @@ module mnt_wgt_chk #(
   // idle means nothing owed
   a_idle :
   assert property (wgt_idle_o |-> owed == 0 && !load_open_q);
+
+  // request addresses and commit positions agree with the beats still to go
+  a_position :
+  assert property (!pos_fault);
+
+  // under abort the loader is idle within the bound whatever its state, and stays idle
+  int abort_cycles;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_cycles <= 0;
+    end else if (!cmd_abort_i) begin
+      abort_cycles <= 0;
+    end else if (abort_cycles < ABORT_IDLE_MAX) begin
+      abort_cycles <= abort_cycles + 1;
+    end
+  end
+
+  a_abort_idle :
+  assert property (disable iff (!live_q || !rst_ni) abort_cycles >= ABORT_IDLE_MAX |-> wgt_idle_o);
+  a_abort_stays_idle :
+  assert property (disable iff (!live_q || !rst_ni) cmd_abort_i && wgt_idle_o |=>
+      wgt_idle_o || !cmd_abort_i);
 
 endmodule
 
@@ -272,6 +298,7 @@ bind mnt_wgt mnt_wgt_chk #(
     .rck_wgt_rd_slot_i      (rck_wgt_rd_slot_i),
     .rck_wgt_rd_row_i       (rck_wgt_rd_row_i),
     .wgt_rck_rd_data_valid_o(wgt_rck_rd_data_valid_o),
+    .wgt_rck_rd_data_o      (wgt_rck_rd_data_o),
     .land_wr_q              (land_wr_q),
     .commit_ptr_q           (commit_ptr_q),
     .req_pend_q             (req_pend_q),
@@ -285,5 +312,6 @@ bind mnt_wgt mnt_wgt_chk #(
     .odd_commit             (odd_commit),
     .commit                 (commit),
     .retry_q                (retry_q),
-    .filt_match             (filt_match)
+    .filt_match             (filt_match),
+    .pos_fault              (pos_fault)
 );
