@@ -239,9 +239,11 @@ module mnt_tb_inject #(
     begin \
       bits = $bits(target); \
       if (bit_index >= 0 && bit_index < bits) begin \
-        old = 128'(target >> (bit_index / 128 * 128)); \
-        target[bit_index] = ~target[bit_index]; \
-        now = 128'(target >> (bit_index / 128 * 128)); \
+        wide = 1024'(target); \
+        old = 128'(wide >> (bit_index / 128 * 128)); \
+        wide[bit_index] = ~wide[bit_index]; \
+        target = wide[$bits(target)-1:0]; \
+        now = 128'(wide >> (bit_index / 128 * 128)); \
         ok = 1'b1; \
       end \
     end
@@ -283,6 +285,7 @@ module mnt_tb_inject #(
   task automatic record_flip(int field, int index, int bit_index, output logic [127:0] old,
                              output logic [127:0] now, output int bits, output bit ok);
     int entry;
+    logic [1023:0] wide;
     ok = 1'b0;
     old = '0;
     now = '0;
