@@ -144,6 +144,7 @@ package tb_dma_pkg;
     logic [31:0] wr_req_addr[$];
     int wr_req_len[$];
     int wr_req_fed[$];
+    int rd_err_drops;
     burst_t aw_exp[$];
     wbeat_t w_exp[$];
     int done_bursts[$];
@@ -383,6 +384,16 @@ package tb_dma_pkg;
     // the model saw a read beat with an error
     function void rd_err_emitted(report_t r);
       rd_err_exp.push_back(r);
+    endfunction
+
+    // a read error whose report gave way to a write error that had waited long
+    function void rd_err_dropped();
+      if (rd_err_exp.size() == 0) begin
+        fail("read error report dropped without a read error");
+        return;
+      end
+      void'(rd_err_exp.pop_front());
+      rd_err_drops++;
     endfunction
 
     function bit busy();
@@ -743,7 +754,6 @@ package tb_dma_pkg;
   class tb_wr_drv;
     int nbytes;
     int req_idle_pct;
-    int wd_idle_pct;
     int ahead_max;
     int strb_mode;
     bit junk;
@@ -752,7 +762,6 @@ package tb_dma_pkg;
     int len_q[$];
     int owed_q[$];
     logic req_valid;
-    bit req_junk;
     logic [31:0] req_addr;
     logic [3:0] req_len;
     logic wd_valid;
@@ -764,7 +773,6 @@ package tb_dma_pkg;
       this.nbytes = nbytes;
       this.rng = rng;
       req_idle_pct = 0;
-      wd_idle_pct = 0;
       ahead_max = 4;
       strb_mode = 0;
       flush();
@@ -784,14 +792,15 @@ package tb_dma_pkg;
       len_q.push_back(l);
     endfunction
 
+    // every request taken owes its beats, also under abort
     function void req_accepted();
-      if (!req_junk && !junk) owed_q.push_back(int'(req_len) + 1);
+      owed_q.push_back(int'(req_len) + 1);
       req_valid = 0;
     endfunction
 
     function void wd_accepted();
       wd_valid = 0;
-      if (junk || owed_q.size() == 0) return;
+      if (owed_q.size() == 0) return;
       owed_q[0]--;
       if (owed_q[0] == 0) void'(owed_q.pop_front());
     endfunction
@@ -814,27 +823,18 @@ package tb_dma_pkg;
       if (junk) begin
         if (!req_valid && rng.chance(50)) begin
           req_valid = 1;
-          req_junk  = 1;
           req_addr  = 32'(rng.range(0, 32'h00FF_FFFF)) * nbytes;
           req_len   = 4'(rng.range(0, 15));
         end
-        if (!wd_valid && rng.chance(70)) begin
-          wd_valid = 1;
-          wd_data  = rng.word();
-          wd_strb  = strobe();
-          wd_last  = rng.chance(20);
-        end
-        return;
-      end
-      if (!req_valid && addr_q.size() > 0 && owed_q.size() < ahead_max && !rng.chance(
+      end else if (!req_valid && addr_q.size() > 0 && owed_q.size() < ahead_max && !rng.chance(
               req_idle_pct
           )) begin
         req_valid = 1;
-        req_junk  = 0;
         req_addr  = addr_q.pop_front();
         req_len   = 4'(len_q.pop_front());
       end
-      if (!wd_valid && owed_q.size() > 0 && !rng.chance(wd_idle_pct)) begin
+      // the client holds every beat it owes, so an owed beat is always offered
+      if (!wd_valid && owed_q.size() > 0) begin
         wd_valid = 1;
         wd_data  = rng.word();
         wd_strb  = strobe();

@@ -10,6 +10,7 @@ module tb_mnt_dma #(
 
   localparam int WATCHDOG_CYCLES = 4000;
   localparam int PAGE_BYTES = 4096;
+  localparam int B_STALL_MAX = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -159,6 +160,7 @@ module tb_mnt_dma #(
   bit abort_phase = 0;
   int tb_errors = 0;
   int cycles_out_of_reset = 0;
+  int b_stall = 0;
 
   // measurement windows
   bit count_window = 0;
@@ -217,9 +219,11 @@ module tb_mnt_dma #(
           (axi_bvalid && axi_bready) || (|rd_valid) || (|(rd_req_valid & rd_req_ready)) ||
           (wr_valid && wr_ready) || (wd_valid && wd_ready) || wr_done;
 
-      // bus side, read data is never held off once out of reset
+      // bus side, read data is never held off once out of reset, and a response only briefly
       cycles_out_of_reset++;
       if (cycles_out_of_reset > 1 && axi_rready !== 1'b1) tb_fail("rready low");
+      b_stall = (axi_bvalid && !axi_bready) ? b_stall + 1 : 0;
+      if (b_stall == B_STALL_MAX) tb_fail($sformatf("bready low for %0d cycles", B_STALL_MAX));
       if (axi_arvalid && axi_arready && axi_arid < 4) rd_grants[axi_arid]++;
       if (count_window) begin
         window_cycles++;
@@ -244,12 +248,13 @@ module tb_mnt_dma #(
       if (err_valid)
         sb.report_seen(err_code, err_client, err_addr, CODE_RD_SLVERR, CODE_RD_DECERR,
                        CODE_WR_SLVERR, CODE_WR_DECERR, CLIENT_WRITE);
+      if (u_dut.rd_err_valid && u_dut.wr_err_first) sb.rd_err_dropped();
       if (axi_awvalid && axi_awready && wr_req_cycle >= 0) begin
         if (cycle - wr_req_cycle > wr_lat_max) wr_lat_max = cycle - wr_req_cycle;
         wr_req_cycle = -1;
       end
       if (cmd_abort && abort_phase) begin
-        if (rd_req_ready !== 4'hF || wr_ready !== 1'b1 || wd_ready !== 1'b1)
+        if (rd_req_ready !== 4'hF || wr_ready !== 1'b1)
           tb_fail("a client is held off during abort");
       end
       for (int c = 0; c < 4; c++) begin
@@ -271,9 +276,12 @@ module tb_mnt_dma #(
           if (wr_len == 0) wr_req_cycle = cycle;
         end
       end
+      // under abort the beats of requests taken before it still go to the model, as the dma
+      // sends those of issued bursts
       if (wd_valid && wd_ready) begin
         wdrv.wd_accepted();
-        if (!cmd_abort) sb.wr_beat(word_t'(wd_data), strb_t'(wd_strb), WORD_W);
+        if (!cmd_abort || sb.wr_req_addr.size() > 0)
+          sb.wr_beat(word_t'(wd_data), strb_t'(wd_strb), WORD_W);
       end
 
       // watchdog
@@ -325,7 +333,6 @@ module tb_mnt_dma #(
       rdrv[c].idle_pct = 0;
     end
     wdrv.req_idle_pct = 0;
-    wdrv.wd_idle_pct = 0;
     wdrv.ahead_max = 4;
     wdrv.strb_mode = 0;
     sb.rd_err_map.delete();
@@ -350,7 +357,6 @@ module tb_mnt_dma #(
       rdrv[c].idle_pct = int'(rng.range(0, 60));
     end
     wdrv.req_idle_pct = int'(rng.range(0, 60));
-    wdrv.wd_idle_pct = int'(rng.range(0, 40));
     wdrv.ahead_max = int'(rng.range(1, 6));
   endfunction
 
@@ -660,7 +666,6 @@ module tb_mnt_dma #(
     end
     wdrv.addr_q.delete();
     wdrv.len_q.delete();
-    wdrv.owed_q.delete();
     wdrv.junk = 1;
     hold = int'(rng.range(20, 60));
     repeat (hold) @(negedge clk);
@@ -671,16 +676,17 @@ module tb_mnt_dma #(
       if (rdrv[c].valid) tb_fail($sformatf("client %0d request not taken under abort", c));
       rdrv[c].flush();
     end
-    if (wdrv.req_valid || wdrv.wd_valid) tb_fail("write request or data not taken under abort");
-    wdrv.flush();
+    if (wdrv.req_valid) tb_fail("write request not taken under abort");
     begin
       int n = 0;
-      while (!dma_idle && n < 20000) begin
+      while ((!dma_idle || !wdrv.empty()) && n < 20000) begin
         @(negedge clk);
         n++;
       end
       if (!dma_idle) tb_fail("not idle under abort");
+      if (!wdrv.empty()) tb_fail("owed write beats not taken under abort");
     end
+    wdrv.flush();
     if (!mem.quiet()) tb_fail("idle with bursts still open on the bus");
     for (int c = 0; c < 4; c++)
       if (sb.rd_model_beats[c] != sb.rd_dut_beats[c])
@@ -792,6 +798,7 @@ module tb_mnt_dma #(
     $display(
         "dma stimulus: %0d read and %0d write requests split at 4 KiB, %0d error reports, %0d write done pulses",
         sb.total_rd_splits, sb.total_wr_splits, sb.reports_seen, sb.total_dones);
+    $display("dma read error reports dropped for a write error held %0d times", sb.rd_err_drops);
     if (sb.total_rd_splits == 0 || sb.total_wr_splits == 0 || sb.reports_seen == 0 ||
         sb.total_dones == 0)
       tb_fail("part of the stimulus never ran");

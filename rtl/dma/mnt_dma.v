@@ -100,6 +100,7 @@ module mnt_dma #(
   wire [ADDR_W-1:0] rd_err_addr;
   wire rd_idle;
   wire wr_err_valid;
+  wire wr_err_first;
   wire wr_err_decerr;
   wire [ADDR_W-1:0] wr_err_addr;
   wire wr_idle;
@@ -194,6 +195,7 @@ module mnt_dma #(
       .axi_bready_o (axi_bready_o),
       .err_block_i  (rd_err_valid),
       .err_valid_o  (wr_err_valid),
+      .err_first_o  (wr_err_first),
       .err_decerr_o (wr_err_decerr),
       .err_addr_o   (wr_err_addr),
       .idle_o       (wr_idle)
@@ -203,7 +205,8 @@ module mnt_dma #(
   assign axi_awsize_o = BEAT_SHIFT[2:0];
   assign axi_awburst_o = 2'b01;
 
-  // error report, a read error goes first and a write error waits in the response queue
+  // error report, a read error goes first and a write error waits in the response queue, unless
+  // it has waited long and the read error's report is dropped
   reg err_valid_q;
   reg [CODE_W-1:0] err_code_q;
   reg [CLIENT_W-1:0] err_client_q;
@@ -217,7 +220,7 @@ module mnt_dma #(
       err_addr_q   <= {ADDR_W{1'b0}};
     end else begin
       err_valid_q <= rd_err_valid || wr_err_valid;
-      if (rd_err_valid) begin
+      if (rd_err_valid && !wr_err_first) begin
         err_code_q   <= rd_err_decerr ? CODE_RD_DECERR : CODE_RD_SLVERR;
         err_client_q <= {1'b0, rd_err_client};
         err_addr_q   <= rd_err_addr;

@@ -56,20 +56,15 @@ module mnt_dma_chk #(
     input logic [3:0] rd_out_cnt_q,
     input logic [7:0] rd_tag_busy_q,
     input logic [4:0] wr_queue_wr_q,
-    input logic [4:0] wr_queue_fill_q,
     input logic [4:0] wr_queue_issue_q,
     input logic [4:0] wr_queue_send_q,
-    input logic [4:0] wr_queue_resp_q,
-    input logic [5:0] wr_buf_wr_q,
-    input logic [5:0] wr_buf_issue_q,
-    input logic [5:0] wr_buf_rd_q
+    input logic [4:0] wr_queue_resp_q
 );
 
   `include "mnt_params.vh"
   `include "mnt_regs.vh"
 
   localparam int PAGE_W = 12 - BEAT_SHIFT;
-  localparam int BUF_DEPTH = 2 * AXI_LEN_MAX;
   localparam int QUEUE_DEPTH = 16;
 
   // transfers
@@ -148,7 +143,17 @@ module mnt_dma_chk #(
     end
   end
 
-  // write beats accepted, presented by address and sent
+  // beats the client owes for the requests it handed over, whether or not they are issued
+  int wd_owed;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_owed <= 0;
+    end else begin
+      wd_owed <= wd_owed + (wr_hs ? int'(out_dma_wr_len_i) + 1 : 0) - int'(wd_hs);
+    end
+  end
+
+  // write beats of taken requests, presented by address and sent
   longint unsigned in_beats;
   longint unsigned aw_beats;
   longint unsigned w_beats;
@@ -169,8 +174,8 @@ module mnt_dma_chk #(
       aw_beats <= aw_beats_now;
       if (cmd_abort_i) begin
         in_beats <= aw_beats_now;
-      end else if (wd_hs) begin
-        in_beats <= in_beats + 1;
+      end else if (wr_hs) begin
+        in_beats <= in_beats + 64'(out_dma_wr_len_i) + 64'd1;
       end
       if (aw_new) begin
         aw_end_q.push_back(aw_beats_now);
@@ -223,14 +228,20 @@ module mnt_dma_chk #(
   a_wr_out_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_out <= DMA_WR_OUT_MAX);
 
-  // write data follows its address
+  // write data follows its address without a gap, as the client holds every beat it owes
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |-> w_beats < aw_beats_now);
+  a_w_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_beats < aw_beats |-> axi_wvalid_o);
   a_wlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |->
       axi_wlast_o == w_expect_last);
-  a_aw_buffered :
+  a_aw_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_new |-> in_beats >= aw_beats_now);
+  a_wd_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_owed > 0 |-> out_dma_wd_valid_i);
+  a_wd_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wd_valid_i |-> wd_owed > 0);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_bvalid_i |-> wr_out > 0);
 
@@ -278,7 +289,10 @@ module mnt_dma_chk #(
   ) && axi_awvalid_o |-> aw_held_q);
   a_abort_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_abort_i |->
-      (&rd_req_ready) && dma_out_wr_ready_o && dma_out_wd_ready_o);
+      (&rd_req_ready) && dma_out_wr_ready_o);
+  a_abort_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_abort_i && wr_queue_send_q == wr_queue_issue_q |-> dma_out_wd_ready_o);
 
   // idle
   a_idle :
@@ -308,20 +322,14 @@ module mnt_dma_chk #(
   a_rd_tags_cover_bus :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_out <= int'(rd_out_cnt_q));
 
-  // write queue and buffer order
+  // write queue order
   wire [4:0] queue_send = wr_queue_send_q - wr_queue_resp_q;
   wire [4:0] queue_issue = wr_queue_issue_q - wr_queue_resp_q;
-  wire [4:0] queue_fill = wr_queue_fill_q - wr_queue_resp_q;
   wire [4:0] queue_used = wr_queue_wr_q - wr_queue_resp_q;
-  wire [5:0] buf_issue = wr_buf_issue_q - wr_buf_rd_q;
-  wire [5:0] buf_used = wr_buf_wr_q - wr_buf_rd_q;
   a_wr_queue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_send <= queue_issue &&
-      queue_issue <= queue_fill && queue_fill <= queue_used && int'(queue_used) <= QUEUE_DEPTH &&
+      queue_issue <= queue_used && int'(queue_used) <= QUEUE_DEPTH &&
       int'(queue_issue) <= DMA_WR_OUT_MAX);
-  a_wr_buf_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_issue <= buf_used &&
-      int'(buf_used) <= BUF_DEPTH);
   a_wr_out_cover_bus :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_out <= int'(queue_issue));
 
@@ -379,11 +387,7 @@ bind mnt_dma mnt_dma_chk #(
     .rd_out_cnt_q        (u_rd.out_cnt_q),
     .rd_tag_busy_q       (u_rd.tag_busy_q),
     .wr_queue_wr_q       (u_wr.queue_wr_q),
-    .wr_queue_fill_q     (u_wr.queue_fill_q),
     .wr_queue_issue_q    (u_wr.queue_issue_q),
     .wr_queue_send_q     (u_wr.queue_send_q),
-    .wr_queue_resp_q     (u_wr.queue_resp_q),
-    .wr_buf_wr_q         (u_wr.buf_wr_q),
-    .wr_buf_issue_q      (u_wr.buf_issue_q),
-    .wr_buf_rd_q         (u_wr.buf_rd_q)
+    .wr_queue_resp_q     (u_wr.queue_resp_q)
 );

@@ -34,6 +34,7 @@ module mnt_dma_wr #(
 
     input  wire        err_block_i,
     output wire        err_valid_o,
+    output wire        err_first_o,
     output wire        err_decerr_o,
     output wire [31:0] err_addr_o,
 
@@ -49,21 +50,19 @@ module mnt_dma_wr #(
   localparam integer QUEUE_DEPTH = 16;
   localparam integer QUEUE_IDX_W = 4;
   localparam integer QUEUE_PTR_W = QUEUE_IDX_W + 1;
-  localparam integer BUF_DEPTH = 2 * AXI_LEN_MAX;
-  localparam integer BUF_IDX_W = 5;
-  localparam integer BUF_PTR_W = BUF_IDX_W + 1;
-  localparam integer BUF_W = WORD_W + STRB_W;
   localparam integer RESP_DEPTH = 2;
-  localparam integer RESP_PTR_W = 2;
+  localparam integer RESP_IDX_W = 1;
+  localparam integer ERR_WAIT_W = 6;
+  localparam [ERR_WAIT_W-1:0] ERR_WAIT_MAX = 6'd32;
+  localparam integer RESP_PTR_W = RESP_IDX_W + 1;
 
   integer i;
 
-  // burst queue, entries pass from wr to fill to issue to send to resp
+  // burst queue, entries pass from wr to issue to send to resp
   reg [ADDR_W-1:0] queue_addr_q[0:QUEUE_DEPTH-1];
   reg [LEN_W-1:0] queue_len_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_final_q;
   reg [QUEUE_PTR_W-1:0] queue_wr_q;
-  reg [QUEUE_PTR_W-1:0] queue_fill_q;
   reg [QUEUE_PTR_W-1:0] queue_issue_q;
   reg [QUEUE_PTR_W-1:0] queue_send_q;
   reg [QUEUE_PTR_W-1:0] queue_resp_q;
@@ -73,23 +72,20 @@ module mnt_dma_wr #(
   reg [PAGE_NUM_W-1:0] split_page_q;
   reg [LEN_W-1:0] split_len_q;
 
-  // beat buffer pointers
-  reg [BUF_PTR_W-1:0] buf_wr_q;
-  reg [BUF_PTR_W-1:0] buf_issue_q;
-  reg [BUF_PTR_W-1:0] buf_rd_q;
-  reg [LEN_W-1:0] fill_cnt_q;
-
   // axi state
   reg aw_valid_q;
   reg [ADDR_W-1:0] aw_addr_q;
   reg [LEN_W-1:0] aw_len_q;
   reg w_valid_q;
   reg w_last_q;
+  reg [WORD_W-1:0] w_data_q;
+  reg [STRB_W-1:0] w_strb_q;
   reg [LEN_W-1:0] send_cnt_q;
   reg [1:0] resp_q[0:RESP_DEPTH-1];
   reg [RESP_PTR_W-1:0] resp_wr_q;
   reg [RESP_PTR_W-1:0] resp_rd_q;
   reg bready_q;
+  reg [ERR_WAIT_W-1:0] err_wait_q;
   reg done_q;
 
   // queue occupancy
@@ -113,32 +109,30 @@ module mnt_dma_wr #(
       (req_cross ? ~req_beat[LEN_W-1:0] : req_len_i);
   wire push_final = split_go || !req_cross;
 
-  // beat fill
-  wire [BUF_PTR_W-1:0] buf_used = buf_wr_q - buf_rd_q;
-  wire buf_full = buf_used[BUF_PTR_W-1];
-  wire fill_avail = (queue_fill_q != queue_wr_q);
-  wire [LEN_W-1:0] fill_len = queue_len_q[queue_fill_q[QUEUE_IDX_W-1:0]];
-  assign wd_ready_o = abort_i || (fill_avail && !buf_full);
-  wire wd_take = wd_valid_i && wd_ready_o && !abort_i;
-  wire fill_end = wd_take && (fill_cnt_q == fill_len);
-
-  // address issue, only for bursts whose beats are all buffered
+  // address issue, the client holds every beat of a request it has handed over
   wire [LEN_W-1:0] issue_len = queue_len_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-  wire aw_go = (!aw_valid_q || axi_awready_i) && (queue_issue_q != queue_fill_q) &&
+  wire aw_go = (!aw_valid_q || axi_awready_i) && (queue_issue_q != queue_wr_q) &&
       (queue_out < DMA_WR_OUT_MAX[QUEUE_PTR_W-1:0]) && !abort_i;
 
-  // data send, bursts whose address is presented
+  // beats pulled from the client into the data register, for bursts whose address is presented
   wire [LEN_W-1:0] send_len = queue_len_q[queue_send_q[QUEUE_IDX_W-1:0]];
-  wire send_go = (queue_send_q != queue_issue_q) && (!w_valid_q || axi_wready_i);
+  wire send_clear = (queue_send_q == queue_issue_q);
+  wire send_free = !send_clear && (!w_valid_q || axi_wready_i);
+  wire send_go = send_free && wd_valid_i;
   wire send_end = send_go && (send_cnt_q == send_len);
+
+  // under abort, beats of bursts that were never issued are taken and dropped
+  assign wd_ready_o = send_free || (abort_i && send_clear);
 
   // write responses
   wire b_take = axi_bvalid_i && bready_q;
   wire resp_avail = (resp_wr_q != resp_rd_q);
-  wire [1:0] resp_head = resp_q[resp_rd_q[0]];
-  wire resp_pop = resp_avail && !(resp_head[1] && err_block_i);
-  wire [RESP_PTR_W-1:0] resp_wr_next = resp_wr_q + {1'b0, b_take};
-  wire [RESP_PTR_W-1:0] resp_rd_next = resp_rd_q + {1'b0, resp_pop};
+  wire [1:0] resp_head = resp_q[resp_rd_q[RESP_IDX_W-1:0]];
+  wire err_held = resp_avail && resp_head[1];
+  wire err_first = err_held && (err_wait_q == ERR_WAIT_MAX);
+  wire resp_pop = resp_avail && !(resp_head[1] && err_block_i && !err_first);
+  wire [RESP_PTR_W-1:0] resp_wr_next = resp_wr_q + {{RESP_IDX_W{1'b0}}, b_take};
+  wire [RESP_PTR_W-1:0] resp_rd_next = resp_rd_q + {{RESP_IDX_W{1'b0}}, resp_pop};
   wire [RESP_PTR_W-1:0] resp_used_next = resp_wr_next - resp_rd_next;
   wire [QUEUE_IDX_W-1:0] resp_idx = queue_resp_q[QUEUE_IDX_W-1:0];
 
@@ -146,7 +140,6 @@ module mnt_dma_wr #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_wr_q <= {QUEUE_PTR_W{1'b0}};
-      queue_fill_q <= {QUEUE_PTR_W{1'b0}};
       queue_issue_q <= {QUEUE_PTR_W{1'b0}};
       queue_send_q <= {QUEUE_PTR_W{1'b0}};
       queue_resp_q <= {QUEUE_PTR_W{1'b0}};
@@ -157,7 +150,6 @@ module mnt_dma_wr #(
       split_valid_q <= 1'b0;
       split_page_q <= {PAGE_NUM_W{1'b0}};
       split_len_q <= {LEN_W{1'b0}};
-      fill_cnt_q <= {LEN_W{1'b0}};
     end else begin
       if (queue_push) begin
         queue_len_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_len;
@@ -167,9 +159,7 @@ module mnt_dma_wr #(
       // unissued bursts are dropped under abort
       if (abort_i) begin
         queue_wr_q <= queue_issue_q;
-        queue_fill_q <= queue_issue_q;
         split_valid_q <= 1'b0;
-        fill_cnt_q <= {LEN_W{1'b0}};
       end else begin
         if (queue_push) begin
           queue_wr_q <= queue_wr_q + 1'b1;
@@ -180,12 +170,6 @@ module mnt_dma_wr #(
           split_valid_q <= 1'b1;
           split_page_q  <= req_addr_i[ADDR_W-1:PAGE_SHIFT];
           split_len_q   <= req_end[LEN_W-1:0];
-        end
-        if (fill_end) begin
-          queue_fill_q <= queue_fill_q + 1'b1;
-          fill_cnt_q   <= {LEN_W{1'b0}};
-        end else if (wd_take) begin
-          fill_cnt_q <= fill_cnt_q + 1'b1;
         end
       end
 
@@ -207,40 +191,6 @@ module mnt_dma_wr #(
     end
   end
 
-  // beat buffer
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_wr_q <= {BUF_PTR_W{1'b0}};
-      buf_issue_q <= {BUF_PTR_W{1'b0}};
-      buf_rd_q <= {BUF_PTR_W{1'b0}};
-    end else begin
-      if (abort_i) begin
-        buf_wr_q <= buf_issue_q;
-      end else if (wd_take) begin
-        buf_wr_q <= buf_wr_q + 1'b1;
-      end
-      if (aw_go) begin
-        buf_issue_q <= buf_issue_q + {{(BUF_PTR_W - LEN_W) {1'b0}}, issue_len} + 1'b1;
-      end
-      if (send_go) begin
-        buf_rd_q <= buf_rd_q + 1'b1;
-      end
-    end
-  end
-
-  mnt_ram_1r1w #(
-      .WIDTH(BUF_W),
-      .DEPTH(BUF_DEPTH)
-  ) u_buf (
-      .clk_i  (clk_i),
-      .we_i   (wd_take),
-      .waddr_i(buf_wr_q[BUF_IDX_W-1:0]),
-      .wdata_i({wd_strb_i, wd_data_i}),
-      .re_i   (send_go),
-      .raddr_i(buf_rd_q[BUF_IDX_W-1:0]),
-      .rdata_o({axi_wstrb_o, axi_wdata_o})
-  );
-
   // address channel
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,7 +206,7 @@ module mnt_dma_wr #(
     end
   end
 
-  // data channel, the buffer read register holds the beat
+  // data channel
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q  <= 1'b0;
@@ -271,6 +221,13 @@ module mnt_dma_wr #(
     end
   end
 
+  always @(posedge clk_i) begin
+    if (send_go) begin
+      w_data_q <= wd_data_i;
+      w_strb_q <= wd_strb_i;
+    end
+  end
+
   // response queue, bready falls only while a held error waits for the report port
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,33 +235,44 @@ module mnt_dma_wr #(
       resp_rd_q <= {RESP_PTR_W{1'b0}};
       bready_q  <= 1'b0;
       done_q    <= 1'b0;
+      err_wait_q <= {ERR_WAIT_W{1'b0}};
       for (i = 0; i < RESP_DEPTH; i = i + 1) begin
         resp_q[i] <= 2'b00;
       end
     end else begin
       if (b_take) begin
-        resp_q[resp_wr_q[0]] <= axi_bresp_i;
+        resp_q[resp_wr_q[RESP_IDX_W-1:0]] <= axi_bresp_i;
       end
       resp_wr_q <= resp_wr_next;
       resp_rd_q <= resp_rd_next;
       bready_q  <= (resp_used_next != RESP_DEPTH[RESP_PTR_W-1:0]);
       done_q    <= resp_pop && queue_final_q[resp_idx];
+      if (resp_pop) begin
+        err_wait_q <= {ERR_WAIT_W{1'b0}};
+      end else if (err_held) begin
+        err_wait_q <= err_wait_q + 1'b1;
+      end
     end
   end
 
   assign done_o = done_q;
-  assign err_valid_o = resp_avail && resp_head[1];
+  // a write error held this long takes the report port from a streaming read error, so that
+  // bready is never low for long, and by then a read error has been reported first
+  assign err_valid_o = err_held;
+  assign err_first_o = err_first;
   assign err_decerr_o = resp_head[0];
   assign err_addr_o = queue_addr_q[resp_idx];
 
   assign axi_awaddr_o = aw_addr_q;
   assign axi_awlen_o = {4'b0000, aw_len_q};
   assign axi_awvalid_o = aw_valid_q;
+  assign axi_wdata_o = w_data_q;
+  assign axi_wstrb_o = w_strb_q;
   assign axi_wlast_o = w_last_q;
   assign axi_wvalid_o = w_valid_q;
   assign axi_bready_o = bready_q;
 
-  assign idle_o = (queue_wr_q == queue_resp_q) && !split_valid_q && (buf_wr_q == buf_rd_q) &&
-      !aw_valid_q && !w_valid_q && !resp_avail && !done_q;
+  assign idle_o = (queue_wr_q == queue_resp_q) && !split_valid_q && !aw_valid_q && !w_valid_q &&
+      !resp_avail && !done_q;
 
 endmodule

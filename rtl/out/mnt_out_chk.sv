@@ -588,6 +588,14 @@ module mnt_out_chk #(
   a_beat_claims :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(discard_q) + int'(owed_q) <= int'(beat_count));
+
+  // the DMA issues a burst without waiting for its beats, so a request is presented only with
+  // all its beats buffered, and every beat owed to a taken request is offered
+  a_wr_buffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wr_valid_o |->
+      int'(discard_q) + int'(owed_q) + int'(out_dma_wr_len_o) + 1 <= int'(beat_count));
+  a_wd_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q != 0 |-> out_dma_wd_valid_o);
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> int'(req_count) < REQ_DEPTH);
   a_tile_room :
