@@ -91,8 +91,6 @@ module mnt_out #(
   localparam integer RD_LIVE = 4;
   localparam integer RD_PIXEL = RD_LIVE + N;
   localparam integer RD_META_W = RD_PIXEL + PIX_W;
-  localparam integer RAW_DELAY = LOG_N;
-  localparam integer RAW_W = 2 + STRB_W + WORD_W;
   localparam integer INT_HIGH = N;
   localparam integer INT_LAST = N + 1;
   localparam integer INT_META_W = N + 2;
@@ -161,10 +159,6 @@ module mnt_out #(
   reg [STRB_W-1:0] raw_strb_s1;
   reg raw_last_s1;
   reg raw_end_s1;
-
-  // raw beats wait for the re-check of their pixel
-  reg [RAW_DELAY:1] raw_valid_d_q;
-  reg [RAW_W-1:0] raw_beat_d_q[1:RAW_DELAY];
 
   // int8 sideband beside the lane stages
   reg [LANE_STAGES:1] int_valid_q;
@@ -354,29 +348,8 @@ module mnt_out #(
     end
   end
 
-  // the requantization pipeline is longer than the re-check, the raw path is not
-  integer r;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      raw_valid_d_q <= {RAW_DELAY{1'b0}};
-    end else begin
-      raw_valid_d_q <= {raw_valid_d_q[RAW_DELAY-1:1], raw_valid_s1 && !cmd_abort_i};
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (raw_valid_s1) begin
-      raw_beat_d_q[1] <= {raw_end_s1, raw_last_s1, raw_strb_s1, raw_data_s1};
-    end
-    for (r = 2; r <= RAW_DELAY; r = r + 1) begin
-      if (raw_valid_d_q[r-1]) begin
-        raw_beat_d_q[r] <= raw_beat_d_q[r-1];
-      end
-    end
-  end
-
-  wire raw_out_valid = raw_valid_d_q[RAW_DELAY];
-  wire [RAW_W-1:0] raw_out_beat = raw_beat_d_q[RAW_DELAY];
+  // a raw beat meets the re-check result of its pixel at the gate, an INT8 beat comes later
+  wire raw_out_valid = raw_valid_s1;
 
   // requantization, half h feeds lanes N/2 * h to N/2 * h + N/2 - 1
   wire emit_int = emit_valid_q && !cmd_cfg_raw_i;
@@ -433,10 +406,10 @@ module mnt_out #(
 
   // an INT8 pixel is one beat, a raw pixel four
   assign beat_push = raw_out_valid || (int_out_valid && int_out_high);
-  assign beat_data = raw_out_valid ? raw_out_beat[WORD_W-1:0] : {lane_bytes, low_bytes_q};
-  assign beat_strb = raw_out_valid ? raw_out_beat[WORD_W+:STRB_W] : int_out_meta[N-1:0];
-  assign beat_last = raw_out_valid ? raw_out_beat[RAW_W-2] : int_out_meta[INT_LAST];
-  assign beat_end  = raw_out_valid ? raw_out_beat[RAW_W-1] : 1'b1;
+  assign beat_data = raw_out_valid ? raw_data_s1 : {lane_bytes, low_bytes_q};
+  assign beat_strb = raw_out_valid ? raw_strb_s1 : int_out_meta[N-1:0];
+  assign beat_last = raw_out_valid ? raw_last_s1 : int_out_meta[INT_LAST];
+  assign beat_end  = raw_out_valid ? raw_end_s1 : 1'b1;
 
   mnt_out_wr #(
       .N         (N),
@@ -484,8 +457,8 @@ module mnt_out #(
       .idle_o            (wr_idle)
   );
 
-  wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|raw_valid_d_q) &&
-      !(|int_valid_q) && !bank_free_q && recheck_idle;
+  wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|int_valid_q) &&
+      !bank_free_q && recheck_idle;
 
   assign out_acc_rd_en_o = rd_en;
   assign out_acc_rd_bank_o = rd_bank;

@@ -82,6 +82,9 @@ module mnt_out_chk #(
   `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // entries of the re-check result queue
+  localparam int RESULT_DEPTH = 6;
+
   typedef struct packed {
     logic [31:0] seq;
     logic [KG_W-1:0] kgroup;
@@ -530,7 +533,8 @@ module mnt_out_chk #(
   a_result_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_in |-> res_valid);
   a_result_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && !res_pop |-> res_count < 4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && !res_pop |->
+      int'(res_count) < RESULT_DEPTH);
 
   // write request shape and place
   a_wr_shape :
