@@ -148,8 +148,8 @@ module mnt_dma_wr #(
         queue_len_q[i] <= {LEN_W{1'b0}};
       end
       split_valid_q <= 1'b0;
-      split_page_q <= {PAGE_NUM_W{1'b0}};
-      split_len_q <= {LEN_W{1'b0}};
+      split_page_q  <= {PAGE_NUM_W{1'b0}};
+      split_len_q   <= {LEN_W{1'b0}};
     end else begin
       if (queue_push) begin
         queue_len_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_len;
