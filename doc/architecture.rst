@@ -127,9 +127,9 @@ The DMA has four read clients (descriptor from ``mnt_cmd``, parameters from ``mn
 
 A read request carries a beat-aligned byte address and ``len``, the number of beats minus one (0 to 15). The DMA splits a request that crosses a 4 KiB boundary into two bursts. A client requests only what it has room for: the beats of every request it has made and not yet received must fit its buffer, because read data has no ready. Read data returns on the shared ``dma_rd_data``, ``dma_rd_last`` and ``dma_rd_err`` with the client's own valid. ``dma_rd_last`` marks the last beat of a client request, ``dma_rd_err`` marks a beat whose response was SLVERR or DECERR, and one client's beats return in the order of its requests. Each client has its own ARID (``CLIENT_*`` in the parameter file), and beats of different clients may interleave.
 
-A write request carries the address and ``len``. Its beats follow on the write data port, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The DMA issues an AXI write address only when all the beats of that burst are in its buffer, so the W channel never waits on the output stage. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
+The write path has one beat buffer, which is in the output stage. A write request carries the address and ``len``. The output stage presents a request only when every beat of it is in its buffer and has passed the drain re-check, and from the cycle after the request is taken until the DMA has taken the request's last beat it holds ``out_dma_wd_valid`` high with the next owed beat, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The write data port carries no other beat. The DMA therefore keeps no beats of its own. It issues the AXI write address of a burst as soon as the request is split and a write slot is free, pulls each beat from the write data port in the cycle it loads it into its W register, and keeps WVALID high until the burst's last beat has been sent, so WVALID follows AWVALID without waiting on the engine. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
 
-The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. Under abort the DMA issues no new address, accepts and drops requests and write data of bursts it has not issued, completes every outstanding burst (read beats are still delivered with their valid, write bursts already issued send their data), and is idle when nothing is outstanding. It keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, and the command processor keeps the first.
+The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error is reported in the cycle after its beat, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. It keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, and the command processor keeps the first.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,7 +196,7 @@ Drain
 
 A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and the pixel count. The output stage reads every pixel of the bank, requantizes it (or passes the raw INT32 words) and writes it, pulses ``out_cmd_bank_free`` when its last read of the bank is done, and pulses ``out_cmd_written`` with the k-group when the last write response of the tile has arrived. Drains complete in the order they were accepted.
 
-Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes are summed in an adder tree with one level per stage, the checksum lane is subtracted, and the pixel fails when the difference d is not zero modulo 2^32. The result is known log2 N + 2 cycles after the read data, and a beat enters the write buffer only together with the result of its pixel. The INT8 requantization takes longer than the re-check, and raw beats are delayed by log2 N cycles to meet it. From the first failing pixel of a tile on, no beat of the tile is buffered, the tile's remaining write requests are dropped with the beats already buffered for them, and the requests the DMA has already taken complete normally. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
+Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes and the inverted checksum lane are reduced by a tree of 3:2 carry-save adders to two words, and the pixel fails when the two words plus one are not zero modulo 2^32, which is tested bit by bit without a carry chain. The difference d is therefore tested exactly, and a single wrong word in any lane, the checksum lane included, fails its pixel. Half of the tree's levels are computed in the cycle of the read data and the rest with the test in the next cycle, so the result is known two cycles after the read data. A beat enters the write buffer (32 beats) only together with the result of its pixel. A raw beat reaches the gate with the result of its pixel, and an INT8 beat later. The write buffer's requests follow the contract of the DMA clients above. A request goes to the DMA once its last beat is buffered, and its beats leave the buffer as the DMA pulls them. From the first failing pixel of a tile on, no beat of the tile is buffered, the tile's remaining write requests are dropped with the beats already buffered for them, and the requests the DMA has already taken complete normally. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
 
 The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. A drain fault during an abort is dropped.
 

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, and DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again. DR-20 came up when the write path was reduced to one beat buffer.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +107,8 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A value whose bank disagrees with the pass record is not presented to the accumulator, and the record's bank is flagged.
      - ``fault_side_bank_early_n8``, ``fault_side_bank_early_n32``
+   * - DR-20
+     - Read error beats stream back to back for longer than 64 cycles while a write error waits at the head of the DMA's response queue. A read error takes the report port in every cycle, so the write error never leaves, the queue fills and BREADY stays low for as long as the read errors last (87 cycles in one top-level run).
+     - minor
+     - A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported. A read error was reported before it, and the command processor keeps only the first report.
+     - ``dma_n8``, ``dma_n32`` (BREADY bound in the error-collision scenario), ``top_cov_err_coll_n8``, proof ``dma_wr`` (``err_wait``)
