@@ -1,5 +1,7 @@
 module mnt_dma_wr #(
-    parameter integer N = 32
+    parameter integer N = 32,
+    // cycles a write error waits for the report port, shortened by the proof harness
+    parameter integer ERR_WAIT = 32
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -53,7 +55,7 @@ module mnt_dma_wr #(
   localparam integer RESP_DEPTH = 2;
   localparam integer RESP_IDX_W = 1;
   localparam integer ERR_WAIT_W = 6;
-  localparam [ERR_WAIT_W-1:0] ERR_WAIT_MAX = 6'd32;
+  localparam [ERR_WAIT_W-1:0] ERR_WAIT_MAX = ERR_WAIT[ERR_WAIT_W-1:0];
   localparam integer RESP_PTR_W = RESP_IDX_W + 1;
 
   integer i;
