@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 12
+depth 9
 timeout 900
 
 [engines]

@@ -21,6 +21,8 @@ module fv_dma_wr (
   localparam int OUT_MAX = 8;
   localparam int PAGE_BEATS = 4096 / N;
   localparam int DONE_MAX = 3;
+  // a short wait, so that a trace reaches it within the proof depth
+  localparam int ERR_WAIT_MAX = 4;
 
   logic req_ready;
   logic wd_ready;
@@ -34,12 +36,14 @@ module fv_dma_wr (
   logic wvalid;
   logic bready;
   logic err_valid;
+  logic err_first;
   logic err_decerr;
   logic [31:0] err_addr;
   logic idle;
 
   mnt_dma_wr #(
-      .N(N)
+      .N       (N),
+      .ERR_WAIT(ERR_WAIT_MAX)
   ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -67,6 +71,7 @@ module fv_dma_wr (
       .axi_bready_o (bready),
       .err_block_i  (err_block_i),
       .err_valid_o  (err_valid),
+      .err_first_o  (err_first),
       .err_decerr_o (err_decerr),
       .err_addr_o   (err_addr),
       .idle_o       (idle)
@@ -80,8 +85,10 @@ module fv_dma_wr (
   wire aw_hs = awvalid && axi_awready_i;
   wire w_hs = wvalid && axi_wready_i;
   wire b_hs = axi_bvalid_i && bready;
-  wire req_take = req_valid_i && req_ready && !abort_i;
-  wire wd_take = wd_valid_i && wd_ready && !abort_i;
+  wire req_hs = req_valid_i && req_ready;
+  wire wd_hs = wd_valid_i && wd_ready;
+  wire req_take = req_hs && !abort_i;
+  wire wd_take = wd_hs && !abort_i;
 
   // history of the handshakes, held payloads and the abort level
   logic req_valid_q;
@@ -134,9 +141,21 @@ module fv_dma_wr (
   wire aw_new = awvalid && !aw_held;
   wire w_held = !init_q && wvalid_q && !wready_q;
 
-  // output stage: requests and beats held until taken, abort falls only once the unit is idle
+  // beats the output stage owes for the requests it handed over, under abort too
+  logic [7:0] client_owed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      client_owed_q <= '0;
+    end else begin
+      client_owed_q <= client_owed_q + (req_hs ? 8'(req_len_i) + 8'd1 : 8'd0) - 8'(wd_hs);
+    end
+  end
+
+  // output stage: requests and beats held until taken, every owed beat offered and no other,
+  // abort falls only once the unit and the client are idle
   always_comb begin
     assume (req_addr_i[2:0] == 3'b000);
+    assume (wd_valid_i == (client_owed_q != 0));
     if (!init_q) begin
       if (req_valid_q && !req_hs_q) begin
         assume (req_valid_i && req_addr_i == req_addr_q && req_len_i == req_len_q);
@@ -144,7 +163,7 @@ module fv_dma_wr (
       if (wd_valid_q && !wd_hs_q) begin
         assume (wd_valid_i && wd_data_i == wd_data_q && wd_strb_i == wd_strb_q);
       end
-      if (abort_q && !abort_i) assume (idle_q);
+      if (abort_q && !abort_i) assume (idle_q && client_owed_q == 0);
     end
   end
 
@@ -187,18 +206,30 @@ module fv_dma_wr (
     end
   end
 
-  // beats taken without an address yet, and beats promised by presented addresses but not sent
+  // beats of taken requests without an address yet, and beats promised by presented addresses
+  // but not sent
   wire [4:0] aw_new_beats = aw_new ? 5'(awlen[3:0]) + 5'd1 : 5'd0;
-  logic [5:0] unissued_q;
+  logic [7:0] unissued_q;
   logic [7:0] w_owed_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unissued_q <= '0;
       w_owed_q <= '0;
     end else begin
-      // beats of bursts without an address are dropped under abort
-      unissued_q <= abort_i ? 6'd0 : unissued_q + 6'(wd_take) - 6'(aw_new_beats);
+      // requests without an address are dropped under abort
+      unissued_q <= abort_i ? 8'd0 :
+          unissued_q + (req_take ? 8'(req_len_i) + 8'd1 : 8'd0) - 8'(aw_new_beats);
       w_owed_q <= w_owed_q + 8'(aw_new_beats) - 8'(w_hs);
+    end
+  end
+
+  // cycles a write error has been held back from the report port
+  logic [5:0] err_run_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_run_q <= '0;
+    end else begin
+      err_run_q <= (err_valid && err_block_i && !err_first) ? err_run_q + 1'b1 : 6'd0;
     end
   end
 
@@ -297,8 +328,9 @@ module fv_dma_wr (
       if (abort_i || beat_out) beat_q <= 1'b0;
       else if (w_hs) beat_ahead_q <= beat_ahead_q - 1'b1;
     end else if (mark_beat_i && wd_take) begin
+      // a beat goes from the client straight into the data register
       beat_q <= 1'b1;
-      beat_ahead_q <= 10'(unissued_q) + 10'(w_owed_q) - 10'(w_hs);
+      beat_ahead_q <= 10'(wvalid) - 10'(w_hs);
       beat_data_q <= wd_data_i;
       beat_strb_q <= wd_strb_i;
     end
@@ -320,9 +352,14 @@ module fv_dma_wr (
         w_stable: assert (wvalid && wdata == wdata_q && wstrb == wstrb_q && wlast == wlast_q);
       end
 
+      // a held write error takes the report port in time, and only a held one
+      err_wait: assert (err_run_q <= 6'(ERR_WAIT_MAX));
+      if (err_first) err_first_held: assert (err_valid);
+
 `ifdef BOUNDED
-      // an address only for a burst whose beats are buffered, then the data does not wait
-      buffered: assert (6'(aw_new_beats) <= unissued_q);
+      // an address only for beats of a taken request, which the client holds, so the data
+      // does not wait
+      requested: assert (8'(aw_new_beats) <= unissued_q);
       w_no_wait: assert (w_owed_q == 0 || wvalid);
       w_not_early: assert (!wvalid || w_owed_q != 0);
 
@@ -362,28 +399,26 @@ module fv_dma_wr (
   wire [4:0] queue_used = dut.queue_wr_q - dut.queue_resp_q;
   wire [4:0] queue_sent = dut.queue_send_q - dut.queue_resp_q;
   wire [4:0] queue_sending = dut.queue_issue_q - dut.queue_send_q;
-  wire [4:0] queue_filled = dut.queue_fill_q - dut.queue_issue_q;
-  wire [4:0] queue_filling = dut.queue_wr_q - dut.queue_fill_q;
+  wire [4:0] queue_unissued = dut.queue_wr_q - dut.queue_issue_q;
   wire [4:0] queue_out = dut.queue_issue_q - dut.queue_resp_q;
   wire [1:0] resp_used = dut.resp_wr_q - dut.resp_rd_q;
   wire w_final = wvalid && wlast;
 
   always_comb begin
     if (!init_q) begin
-      helper_order: assert (7'(queue_sent) + 7'(queue_sending) + 7'(queue_filled) +
-                            7'(queue_filling) == 7'(queue_used) && queue_used <= 5'd16);
+      helper_order: assert (7'(queue_sent) + 7'(queue_sending) + 7'(queue_unissued) ==
+                            7'(queue_used) && queue_used <= 5'd16);
       helper_out: assert (queue_out <= 5'(OUT_MAX) && resp_used <= 2'd2);
       helper_bounds: assert (5'(awvalid) + 5'(resp_used) <= queue_out &&
                              5'(w_final) + 5'(resp_used) <= queue_sent);
-      helper_bursts: assert (aw_owed_q == 6'(queue_filled) + 6'(queue_filling) + 6'(aw_new) +
-                             6'(dut.split_valid_q));
+      helper_bursts: assert (aw_owed_q == 6'(queue_unissued) + 6'(aw_new) + 6'(dut.split_valid_q));
       helper_open: assert (aw_open_q == queue_out - 5'(awvalid) - 5'(resp_used));
       helper_w_open: assert (w_open_q == queue_sent - 5'(w_final) - 5'(resp_used));
-      helper_fill_cnt: assert (queue_filling != 0 ? dut.fill_cnt_q <= dut.queue_len_q[dut.queue_fill_q[3:0]] :
-                               dut.fill_cnt_q == 4'd0);
       helper_send_cnt: assert (queue_sending != 0 ? dut.send_cnt_q <= dut.queue_len_q[dut.queue_send_q[3:0]] :
                                dut.send_cnt_q == 4'd0);
-      helper_abort: assert (!abort_q || (queue_filling == 0 && queue_filled == 0 && !dut.split_valid_q));
+      helper_abort: assert (!abort_q || (queue_unissued == 0 && !dut.split_valid_q));
+      helper_err_wait: assert (dut.err_wait_q == err_run_q && (dut.resp_wr_q != dut.resp_rd_q ||
+                               dut.err_wait_q == 0));
     end
   end
 

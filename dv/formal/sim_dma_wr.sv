@@ -3,8 +3,10 @@ module sim_dma_wr;
   localparam int N = 8;
   localparam int CYCLES = 40000;
   localparam int OUT_MAX = 8;
-  localparam int PROPS = 13;
+  localparam int PROPS = 15;
   localparam int DONE_MAX = 3;
+  localparam int CLIENT_BEATS = 32;
+  localparam int ERR_WAIT_MAX = 32;
 
   typedef struct {
     logic [31:0] addr;
@@ -46,6 +48,7 @@ module sim_dma_wr;
   logic bready;
   logic err_block;
   logic err_valid;
+  logic err_first;
   logic err_decerr;
   logic [31:0] err_addr;
   logic idle;
@@ -79,6 +82,7 @@ module sim_dma_wr;
       .axi_bready_o (bready),
       .err_block_i  (err_block),
       .err_valid_o  (err_valid),
+      .err_first_o  (err_first),
       .err_decerr_o (err_decerr),
       .err_addr_o   (err_addr),
       .idle_o       (idle)
@@ -87,8 +91,9 @@ module sim_dma_wr;
   wire aw_hs = awvalid && awready;
   wire w_hs = wvalid && wready;
   wire b_hs = bvalid && bready;
-  wire req_take = req_valid && req_ready && !abort;
-  wire wd_take = wd_valid && wd_ready && !abort;
+  wire req_hs = req_valid && req_ready;
+  wire wd_hs = wd_valid && wd_ready;
+  wire req_take = req_hs && !abort;
 
   logic aw_held;
   logic w_held;
@@ -104,31 +109,33 @@ module sim_dma_wr;
     return {addr[31:3], 3'b000};
   endfunction
 
-  // output stage: requests, then their beats in request order, dropped under abort
-  int beats_left;
+  // output stage: a request only with room for its beats, and every owed beat offered, also
+  // under abort, where requests stop once the abort is to be released
   int req_weight;
-  int wd_weight;
-  int beats_planned;
+  int beats_owed;
+  int abort_left;
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n) begin
       req_valid <= 1'b0;
       wd_valid <= 1'b0;
-      beats_planned <= 0;
+      beats_owed <= 0;
     end else begin
-      automatic int planned = beats_planned;
-      if (req_take) planned += int'(req_len) + 1;
+      automatic int owed = beats_owed;
+      automatic logic [3:0] len = 4'($urandom_range(15));
+      if (req_hs) owed += int'(req_len) + 1;
+      if (wd_hs) owed--;
       if (!req_valid || req_ready) begin
-        req_valid <= $urandom_range(99) < req_weight && planned < 64;
+        req_valid <= $urandom_range(99) < req_weight && owed + int'(len) + 1 <= CLIENT_BEATS &&
+            !(abort && abort_left == 0);
         req_addr <= pick_addr();
-        req_len <= $urandom_range(15);
+        req_len <= len;
       end
-      if (wd_take) planned--;
       if (!wd_valid || wd_ready) begin
-        wd_valid <= planned != 0 && $urandom_range(99) < wd_weight;
+        wd_valid <= owed != 0;
         wd_data <= {$urandom, $urandom};
         wd_strb <= $urandom;
       end
-      beats_planned <= planned;
+      beats_owed <= owed;
     end
   end
 
@@ -136,6 +143,7 @@ module sim_dma_wr;
   int aw_open;
   int w_open;
   int ready_weight;
+  int block_weight;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       awready <= 1'b0;
@@ -150,7 +158,7 @@ module sim_dma_wr;
       automatic int w_next = w_open + int'(w_hs && wlast) - int'(b_hs);
       awready <= $urandom_range(99) < ready_weight;
       wready <= $urandom_range(99) < ready_weight;
-      err_block <= $urandom_range(99) < 10;
+      err_block <= $urandom_range(99) < block_weight;
       if (!bvalid || bready) begin
         bvalid <= aw_next - int'(bvalid && !bready) > 0 && w_next > 0 && $urandom_range(99) < 50;
         bresp <= ($urandom_range(99) < 3) ? 2'(2 + $urandom_range(1)) : 2'(0 + $urandom_range(1));
@@ -160,8 +168,7 @@ module sim_dma_wr;
     end
   end
 
-  // abort now and then, released once the unit is idle
-  int abort_left;
+  // abort now and then, released once the unit and the client are idle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort <= 1'b0;
@@ -174,15 +181,19 @@ module sim_dma_wr;
       end
     end else if (abort_left != 0) begin
       abort_left <= abort_left - 1;
-    end else if (idle) begin
+    end else if (idle && beats_owed == 0 && !req_valid) begin
       abort <= 1'b0;
     end
   end
 
-  // reference: bursts owed on the address channel, beats without and with an address,
-  // burst lengths owed on the data channel and requests owed a done pulse
+  // reference: bursts owed on the address channel, beats of taken requests without an address,
+  // beats of issued bursts still at the client, beats taken for the data channel, burst lengths
+  // owed on the data channel and requests owed a done pulse
   burst_t want_aw[$];
-  logic [71:0] beats_unissued[$];
+  int unissued;
+  int to_take;
+  int w_left;
+  logic take_early;
   logic [71:0] beats_issued[$];
   int w_lens[$];
   int w_beat;
@@ -190,18 +201,34 @@ module sim_dma_wr;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       want_aw = {};
-      beats_unissued = {};
+      unissued = 0;
+      to_take = 0;
+      w_left = 0;
+      take_early = 1'b0;
       beats_issued = {};
       w_lens = {};
       w_beat = 0;
       requests = {};
     end else begin
+      // a beat is taken at the earliest in the cycle its address appears, and under abort the
+      // beats beyond those of issued bursts are dropped
+      take_early = 1'b0;
+      if (aw_new) begin
+        to_take += int'(awlen) + 1;
+        w_left += int'(awlen) + 1;
+        unissued -= int'(awlen) + 1;
+      end
+      if (wd_hs) begin
+        if (to_take != 0) begin
+          beats_issued.push_back({wd_strb, wd_data});
+          to_take--;
+        end else begin
+          take_early = !abort;
+        end
+      end
       if (aw_new) begin
         void'(want_aw.pop_front());
         w_lens.push_back(int'(awlen));
-        for (int beat = 0; beat <= int'(awlen) && beats_unissued.size() != 0; beat++) begin
-          beats_issued.push_back(beats_unissued.pop_front());
-        end
         foreach (requests[index]) begin
           if (requests[index].issued < requests[index].total) begin
             requests[index].issued++;
@@ -211,6 +238,7 @@ module sim_dma_wr;
       end
       if (w_hs) begin
         void'(beats_issued.pop_front());
+        w_left--;
         if (wlast) begin
           void'(w_lens.pop_front());
           w_beat = 0;
@@ -231,7 +259,7 @@ module sim_dma_wr;
         void'(requests.pop_front());
       if (abort) begin
         want_aw = {};
-        beats_unissued = {};
+        unissued = 0;
         foreach (requests[index]) begin
           if (requests[index].issued < requests[index].total) begin
             requests[index].partial = 1'b1;
@@ -239,9 +267,9 @@ module sim_dma_wr;
           end
         end
       end else begin
-        if (wd_take) beats_unissued.push_back({wd_strb, wd_data});
         if (req_take) begin
           automatic logic [9:0] last_beat = 10'(req_addr[11:3]) + 10'(req_len);
+          unissued += int'(req_len) + 1;
           requests.push_back('{1 + int'(last_beat[9]), 0, 0, 1'b0});
           if (last_beat[9]) begin
             want_aw.push_back('{req_addr, 4'(9'd511 - req_addr[11:3])});
@@ -259,6 +287,7 @@ module sim_dma_wr;
   burst_t aw_want_burst;
   int unissued_cnt;
   int issued_cnt;
+  logic taken_early;
   logic w_want;
   logic [71:0] w_want_beat;
   logic w_want_last;
@@ -267,13 +296,21 @@ module sim_dma_wr;
     #1;
     aw_want <= want_aw.size() != 0;
     if (want_aw.size() != 0) aw_want_burst <= want_aw[0];
-    unissued_cnt <= beats_unissued.size();
-    issued_cnt <= beats_issued.size();
+    unissued_cnt <= unissued;
+    issued_cnt <= w_left;
+    taken_early <= take_early;
     w_want <= beats_issued.size() != 0 && w_lens.size() != 0;
     if (beats_issued.size() != 0) w_want_beat <= beats_issued[0];
     if (w_lens.size() != 0) w_want_last <= w_beat == w_lens[0];
     done_want <= requests.size() != 0 && !requests[0].partial &&
         requests[0].answered == requests[0].total;
+  end
+
+  // cycles a write error has been held back from the report port
+  int err_run;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(err_valid && err_block && !err_first)) err_run <= 0;
+    else err_run <= err_run + 1;
   end
 
   // cycles without an error held back since the oldest request had all its responses
@@ -285,15 +322,16 @@ module sim_dma_wr;
 
   initial begin
     req_weight = 50;
-    wd_weight = 70;
     ready_weight = 70;
+    block_weight = 10;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle % 1000 == 0) begin
         req_weight = $urandom_range(10, 100);
-        wd_weight = $urandom_range(20, 100);
         ready_weight = $urandom_range(20, 100);
+        // now and then read errors stream and hold a write error back for long
+        block_weight = ($urandom_range(3) == 0) ? 97 : 10;
       end
       @(posedge clk);
     end
@@ -302,9 +340,9 @@ module sim_dma_wr;
 
   int fails[PROPS];
   int hits[PROPS];
-  string names[PROPS] = '{"outstanding", "burst_shape", "aw_stable", "w_stable", "buffered",
+  string names[PROPS] = '{"outstanding", "burst_shape", "aw_stable", "w_stable", "requested",
                           "w_no_wait", "w_last", "w_order", "aw_order", "done_order",
-                          "abort_quiet", "idle_true", "done_soon"};
+                          "abort_quiet", "idle_true", "done_soon", "take_issued", "err_wait"};
 
   default clocking cb @(posedge clk);
   endclocking
@@ -317,7 +355,7 @@ module sim_dma_wr;
     else fails[2]++;
   w_stable: assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb) &&
                              $stable(wlast)) else fails[3]++;
-  buffered: assert property (aw_new |-> unissued_cnt >= int'(awlen) + 1) else fails[4]++;
+  requested: assert property (aw_new |-> unissued_cnt >= int'(awlen) + 1) else fails[4]++;
   w_no_wait: assert property (issued_cnt != 0 |-> wvalid) else fails[5]++;
   w_last: assert property (wvalid |-> w_want && wlast == w_want_last) else fails[6]++;
   w_order: assert property (w_hs |-> {wstrb, wdata} == w_want_beat) else fails[7]++;
@@ -328,6 +366,8 @@ module sim_dma_wr;
   idle_true: assert property (idle |-> aw_open == 0 && !awvalid && !wvalid && aw_want == 0)
     else fails[11]++;
   done_soon: assert property (done_wait <= DONE_MAX) else fails[12]++;
+  take_issued: assert property (!taken_early) else fails[13]++;
+  err_wait: assert property (err_run <= ERR_WAIT_MAX) else fails[14]++;
 
   cover property (aw_open == OUT_MAX) hits[0]++;
   cover property (awvalid && 10'(awaddr[11:3]) + 10'(awlen) == 10'd511) hits[1]++;
@@ -342,6 +382,8 @@ module sim_dma_wr;
   cover property (abort) hits[10]++;
   cover property (idle && $past(!idle)) hits[11]++;
   cover property (done_want && done_wait != 0) hits[12]++;
+  cover property (wd_hs && !abort) hits[13]++;
+  cover property (err_first) hits[14]++;
 
   task automatic report();
     int passed = 0;
