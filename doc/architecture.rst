@@ -129,7 +129,7 @@ A read request carries a beat-aligned byte address and ``len``, the number of be
 
 The write path has one beat buffer, which is in the output stage. A write request carries the address and ``len``. The output stage presents a request only when every beat of it is in its buffer and has passed the drain re-check, and from the cycle after the request is taken until the DMA has taken the request's last beat it holds ``out_dma_wd_valid`` high with the next owed beat, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The write data port carries no other beat. The DMA therefore keeps no beats of its own. It issues the AXI write address of a burst as soon as the request is split and a write slot is free, pulls each beat from the write data port in the cycle it loads it into its W register, and keeps WVALID high until the burst's last beat has been sent, so WVALID follows AWVALID without waiting on the engine. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
 
-The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error is reported in the cycle after its beat, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. It keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, and the command processor keeps the first.
+The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error goes to the report port first, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. The DMA keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, except one that meets a write error at the end of its wait, and the command processor keeps the first.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
