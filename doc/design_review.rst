@@ -157,3 +157,8 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - Done is given only for an open load command and only from the idle state, and the load state leaves idle only while a command is open.
      - not covered yet: no regression test injects into the load state. An injected flip of the done register during a load was seen to leave the layer correct.
+   * - DR-30
+     - Read error beats stream back to back for longer than 64 cycles while a write error waits at the head of the DMA's response queue. A read error takes the report port in every cycle, so the write error never leaves, the queue fills and BREADY stays low for as long as the read errors last (87 cycles in one top-level run).
+     - minor
+     - A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported. A read error was reported before it, and the command processor keeps only the first report.
+     - ``dma_n8``, ``dma_n32`` (BREADY bound in the error-collision scenario), ``top_cov_err_coll_n8``, proof ``dma_wr`` (``err_wait``)

@@ -82,6 +82,9 @@ module mnt_out_chk #(
   `include "mnt_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // entries of the re-check result queue
+  localparam int RESULT_DEPTH = 6;
+
   typedef struct packed {
     logic [31:0] seq;
     logic [KG_W-1:0] kgroup;
@@ -530,7 +533,8 @@ module mnt_out_chk #(
   a_result_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_in |-> res_valid);
   a_result_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && !res_pop |-> res_count < 4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && !res_pop |->
+      int'(res_count) < RESULT_DEPTH);
 
   // write request shape and place
   a_wr_shape :
@@ -588,6 +592,14 @@ module mnt_out_chk #(
   a_beat_claims :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(discard_q) + int'(owed_q) <= int'(beat_count));
+
+  // the DMA issues a burst without waiting for its beats, so a request is presented only with
+  // all its beats buffered, and every beat owed to a taken request is offered
+  a_wr_buffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wr_valid_o |->
+      int'(discard_q) + int'(owed_q) + int'(out_dma_wr_len_o) + 1 <= int'(beat_count));
+  a_wd_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q != 0 |-> out_dma_wd_valid_o);
   a_req_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> int'(req_count) < REQ_DEPTH);
   a_tile_room :
