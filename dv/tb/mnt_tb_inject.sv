@@ -179,19 +179,24 @@ module mnt_tb_inject #(
 
   // a checker-fault flag of one bank for one cycle, on the wires into the accumulator. Called
   // after a falling edge, so the flag is captured at exactly one rising edge.
+  // a force takes its value from module variables, because Verilator cannot force from a
+  // task's own arguments
+  logic flag_bank;
+  logic [CHK_SRC_W-1:0] flag_source;
+
   task automatic checker_flag(bit from_array, bit bank);
-    logic [CHK_SRC_W-1:0] source;
-    source = '0;
-    source[CHK_SRC_SIDEBAND] = 1'b1;
+    flag_bank = bank;
+    flag_source = '0;
+    flag_source[CHK_SRC_SIDEBAND] = 1'b1;
     // the array's own checkers see the forced flag on its output port, so they are off for it
     if (from_array) begin
       $assertoff(0, tb.dut.u_array);
       force tb.dut.arr_acc_fault_valid = 1'b1;
-      force tb.dut.arr_acc_fault_bank = bank;
-      force tb.dut.arr_acc_fault_src = source;
+      force tb.dut.arr_acc_fault_bank = flag_bank;
+      force tb.dut.arr_acc_fault_src = flag_source;
     end else begin
       force tb.dut.wgt_acc_fault_valid = 1'b1;
-      force tb.dut.wgt_acc_fault_bank = bank;
+      force tb.dut.wgt_acc_fault_bank = flag_bank;
     end
     @(negedge tb.clk);
     if (from_array) begin
@@ -234,7 +239,15 @@ module mnt_tb_inject #(
   localparam int RECORD_ENTRY_TILE_FIRST = 3;
   localparam int RECORD_ENTRY_TILE_LAST = 2;
 
-  // fields wider than 128 bits report the 128-bit window that holds the flipped bit
+  // Fields wider than 128 bits report the 128-bit window that holds the flipped bit. Verilator
+  // refuses a testbench write into a register with an asynchronous reset, so there only the
+  // record entries, which have no reset, are flipped.
+`ifdef VERILATOR
+  `define MNT_RECORD(target) \
+    begin \
+      bits = $bits(target); \
+    end
+`else
   `define MNT_RECORD(target) \
     begin \
       bits = $bits(target); \
@@ -244,6 +257,20 @@ module mnt_tb_inject #(
         wide[bit_index] = ~wide[bit_index]; \
         target = wide[$bits(target)-1:0]; \
         now = 128'(wide >> (bit_index / 128 * 128)); \
+        ok = 1'b1; \
+      end \
+    end
+`endif
+
+  `define MNT_RECORD_ENTRY(target) \
+    begin \
+      bits = $bits(target); \
+      if (bit_index >= 0 && bit_index < bits) begin \
+        wide = 1024'(target); \
+        old = 128'(wide); \
+        wide[bit_index] = ~wide[bit_index]; \
+        target = wide[$bits(target)-1:0]; \
+        now = 128'(wide); \
         ok = 1'b1; \
       end \
     end
@@ -294,7 +321,7 @@ module mnt_tb_inject #(
     case (field)
       RECORD_VALID: `MNT_RECORD(tb.dut.u_array.u_side.exp_valid_q)
       RECORD_FIRST: `MNT_RECORD(tb.dut.u_array.u_side.exp_first_q)
-      RECORD_ENTRY: `MNT_RECORD(tb.dut.u_array.u_side.rec_q[entry])
+      RECORD_ENTRY: `MNT_RECORD_ENTRY(tb.dut.u_array.u_side.rec_q[entry])
       RECORD_WR_PTR: `MNT_RECORD(tb.dut.u_array.u_side.wr_ptr_q)
       RECORD_INDEX: `MNT_RECORD(tb.dut.u_array.u_side.exp_idx_q)
       RECORD_PARITY: `MNT_RECORD(tb.dut.u_array.u_side.exp_par_q)
@@ -304,4 +331,5 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RECORD
+  `undef MNT_RECORD_ENTRY
 endmodule

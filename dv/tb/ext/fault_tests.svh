@@ -1524,10 +1524,12 @@
     // accumulator, so that a late fault meets a decided correction. The offsets are timed from
     // the tile's end on arr_acc_end_valid, with the delay from end to verdict measured on tile 0
     // and tile 1 of the first layer.
+    // a member, not a local, because Verilator cannot write a local that a forked block reads
+    mnt_fault late_data_fault[int];
+
     task test_fault_late(bit from_array);
       mnt_layer l;
       mnt_fault_model m;
-      mnt_fault data_fault[int];
       mnt_fault f;
       bit [3:0] code;
       bit [3:0] source;
@@ -1554,12 +1556,12 @@
         longint cycle_now;
         l = fault_make(n, n, 3, 1, 1, n == 8 ? 16 : 32, n == 8 ? 32 : 64);
         m = fault_model(l);
-        data_fault.delete();
+        late_data_fault.delete();
         for (int t = 1; t < m.tiles; t += 2) begin
           f = fault_random(l, 0, t, 0, SITE_ACC_SUM);
           if (f == null || f.lane >= n) continue;
           fault_add(f);
-          data_fault[t] = f;
+          late_data_fault[t] = f;
         end
         prior = fault_inj.retry_jobs;
         fault_push(l);
@@ -1593,7 +1595,7 @@
                   armed[b] = 1;
                   force_at[b] = -1;
                   force_tile[b] = progress.bank_tile[b];
-                  kind = data_fault.exists(force_tile[b]) && data_fault[force_tile[b]].done;
+                  kind = late_data_fault.exists(force_tile[b]) && late_data_fault[force_tile[b]].done;
                   force_kind[b] = kind;
                   if (calibrated[kind] && plan_offset[kind].size() != 0) begin
                     force_offset[b] = plan_offset[kind].pop_front();

@@ -474,7 +474,7 @@
         tb.inject.array_checks(1);
         mon.upset_mode = 0;
         if (!flipped) begin
-          mnt_report::note($sformatf("%s: no record upset, the pass was not reached", l.name));
+          mnt_report::note($sformatf("%s: no record upset, the pass was not reached or the field cannot be written here", l.name));
           continue;
         end
         record_outcomes[field][outcome]++;
