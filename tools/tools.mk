@@ -18,3 +18,6 @@ FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
 ROUTER_EXE := /usr/local/bin/laypnr
 EQUIV := eqcheck
+
+# netlists of the array and the accumulator for fault simulation
+FAULTSIM_SYNTH_SCRIPT := tools/faultsim_synth.tcl
