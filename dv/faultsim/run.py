@@ -317,6 +317,7 @@ def simulate_batch(batch):
     drain_at = {cycle: (tile, data) for cycle, tile, data in golden.drains}
     ready = STATE["ready"]
     kind_bits = golden.kind
+    detail = {} if STATE.get("detail") else None
     for cycle in range(STATE["cycles"]):
         acc_in = expand(matrices["mnt_acc"][cycle], words)
         if chained:
@@ -347,15 +348,29 @@ def simulate_batch(batch):
             diff = np.bitwise_or.reduce(bits ^ reference, axis=0)
             if diff.any():
                 changed[tile] |= diff
-                flagged[tile] |= recheck_bad(bits, golden.lanes) & diff
+                bad = recheck_bad(bits, golden.lanes) & diff
+                flagged[tile] |= bad
+                if detail is not None:
+                    lanes = golden.lanes + 1
+                    differ = unpack_rows(bits ^ reference).reshape(lanes, 32, -1).any(axis=1)
+                    failing = unpack(bad)
+                    for slot in np.flatnonzero(unpack(diff)):
+                        entry = detail.setdefault((int(slot), int(tile)), [0, set(), 0])
+                        entry[0] += 1
+                        entry[1].update(int(lane) for lane in np.flatnonzero(differ[:, slot]))
+                        entry[2] += int(failing[slot])
     nonclean = (seen >= 1) & (seen <= 5)
     for tile in range(tiles):
         flagged[tile] |= np.packbits(nonclean[tile], bitorder="little").view(np.uint64)
-    return batch, changed, flagged, seen
+    return batch, changed, flagged, seen, detail
 
 
 def unpack(row):
     return np.unpackbits(row.view(np.uint8), bitorder="little").astype(np.int8)
+
+
+def unpack_rows(rows):
+    return np.unpackbits(rows.view(np.uint8).reshape(rows.shape[0], -1), axis=1, bitorder="little")
 
 
 def lower_bound(hits, total, z=1.959964):
@@ -381,6 +396,7 @@ def main():
     parser.add_argument("--target", type=float, default=99.0)
     parser.add_argument("--n", type=int, default=8)
     parser.add_argument("--cycles", type=int, default=0, help="fault simulation of the first cycles only")
+    parser.add_argument("--pick", default="", help="regular expression on CELL/PIN/VALUE, with details per tile")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     started = time.time()
@@ -419,13 +435,14 @@ def main():
     matrices = {
         "mnt_array": input_matrix(array, traces["mnt_array"]),
         "mnt_acc": input_matrix(acc, traces["mnt_acc"], skip=link_ports),
-        "link": input_matrix(acc, traces["mnt_acc"])[:, link_acc],
     }
     log(f"trace: {cycles} cycles, {len(link_acc)} wires from the array to the accumulator")
 
     # fault-free replay
     step = time.time()
     outputs, mismatches = replay(parts, traces, matrices, links)
+    # faults of the accumulator see the fault-free array of the netlist, which the trace shows with X bits
+    matrices["link"] = outputs["mnt_array"][:, link_array]
     lanes = args.n
     golden = observation(acc, traces["mnt_acc"], outputs["mnt_acc"], lanes)
     tiles = golden.tiles
@@ -458,13 +475,18 @@ def main():
     chosen = list(range(total_faults))
     if args.sample and args.sample < total_faults:
         chosen = sorted(random.Random(args.seed).sample(chosen, args.sample))
+    if args.pick:
+        pattern = re.compile(args.pick)
+        chosen = [index for index in range(total_faults)
+                  if pattern.search(f"{faults[index].cell}/{faults[index].pin}/{faults[index].value}")]
+        log(f"{len(chosen)} faults picked")
     # machines of one part together, so that accumulator batches skip the array
     chosen.sort(key=lambda index: (faults[index].part != "mnt_acc", faults[index].key))
     batches = [chosen[start:start + args.batch] for start in range(0, len(chosen), args.batch)]
     log(f"fault list: {total_faults} stuck-at faults on {total_faults // 2} cell pins; simulating "
         f"{len(chosen)} in {len(batches)} batches on {args.jobs} processes")
 
-    STATE.update(cycles=args.cycles or cycles, parts=parts, matrices=matrices, links=links, golden=golden, faults=faults,
+    STATE.update(detail=bool(args.pick), cycles=args.cycles or cycles, parts=parts, matrices=matrices, links=links, golden=golden, faults=faults,
                  ready=[value & on for value, on in zip(traces["mnt_acc"].values["cmd_acc_vrd_ready_i"],
                                                         traces["mnt_acc"].values["rst_ni"])])
     step = time.time()
@@ -472,7 +494,7 @@ def main():
     context = multiprocessing.get_context("fork")
     with context.Pool(args.jobs) if args.jobs > 1 else nullcontext() as pool:
         runs = pool.imap_unordered(simulate_batch, batches) if pool else map(simulate_batch, batches)
-        for done, (batch, changed, flagged, seen) in enumerate(runs, 1):
+        for done, (batch, changed, flagged, seen, detail) in enumerate(runs, 1):
             for slot, index in enumerate(batch):
                 word, bit = divmod(slot, 64)
                 mask = np.uint64(1) << np.uint64(bit)
@@ -481,6 +503,13 @@ def main():
                 verdicts = [KIND_NAMES[seen[tile, slot]] if seen[tile, slot] >= 0 else "none"
                             for tile in tiles_missed]
                 results[index] = (tiles_changed, tiles_missed, verdicts)
+                if detail is not None:
+                    for tile in tiles_missed:
+                        pixels, lanes, failing = detail.get((slot, tile), (0, set(), 0))
+                        log(f"    {faults[index].cell}/{faults[index].pin} stuck-at-{faults[index].value} tile {tile} "
+                            f"(bank {tiles[tile]['bank']}, verdict at cycle {tiles[tile]['cycle']}): {pixels} pixels "
+                            f"changed in lanes {sorted(lanes)}, {failing} fail the re-check, verdict "
+                            f"{verdicts[tiles_missed.index(tile)]}")
             elapsed = time.time() - step
             relevant = sum(1 for result in results.values() if result[0])
             missed = sum(1 for result in results.values() if result[1])
@@ -493,7 +522,7 @@ def main():
     flagged = [index for index in relevant if not results[index][1]]
     missed = [index for index in relevant if results[index][1]]
     share = 100.0 * len(flagged) / len(relevant) if relevant else 0.0
-    sampled = len(chosen) < total_faults
+    sampled = len(chosen) < total_faults and not args.pick
     bound = 100.0 * lower_bound(len(flagged), len(relevant))
     lines = []
     lines.append(f"netlist: mnt_array and mnt_acc at N = {args.n}, memories modelled at their pins")
