@@ -269,5 +269,16 @@ The figures below were measured on the RTL as it stands by the make target named
      - 15.8 % of cells
      - ≤ 8 %
      - ``make synth``, missed
+   * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
+     - 99.73 % (11,627 of 11,658) in a sample of 20,000 of 331,396 faults, 95 % lower bound 99.62 %
+     - ≥ 99 %
+     - ``make faultsim``
 
 Place and route has not been run, so the timing figure is the synthesis estimate before repair.
+
+Stuck-at faults
+~~~~~~~~~~~~~~~
+
+The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,390 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
+
+Of the 31 faults in the sample that change an output and are not flagged, 27 lie in the sideband check of the array (``mnt_array_side``). They break its per-pass record (the expected pass-first and valid shift registers, the record pointers and records), so that tile ends are lost or moved, and the tiles they change get no verdict or, in some cases, CLEAN. The other four hold bit 1 of the pixel index at 0 in the first accumulator lane, from whose stage every later lane takes its pixel. Every lane then writes to the same wrong word, which neither the syndromes, taken from the accumulation stream, nor the drain re-check, which compares lanes with each other, can see, and single-pass tiles (1×1 with C ≤ N) are written with CLEAN. For every one of the 31 faults the first tile it changes is flagged or gets no verdict, so the engine ends the layer with ``fault_o`` there, through the retry or the tile bound.

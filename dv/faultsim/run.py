@@ -544,7 +544,15 @@ def main():
             lines.append(f"  {name}: {by_part_flagged[name]} of {by_part[name]} flagged "
                          f"({100.0 * by_part_flagged[name] / by_part[name]:.2f} %)")
     lines.append(f"time: {time.time() - started:.0f} s in all, {sim_time:.0f} s of fault simulation")
-    lines.append(f"undetected faults: {len(missed)}")
+    # a permanent fault ends the layer at the first tile it changes if that tile is flagged (twice, with the
+    # retry) or gets no verdict (the tile bound), so the first tile tells a silent escape from the rest
+    first = Counter()
+    for index in missed:
+        changed_tiles, missed_tiles, verdicts = results[index]
+        head = changed_tiles[0]
+        first[verdicts[missed_tiles.index(head)] if head in missed_tiles else "flagged"] += 1
+    lines.append(f"undetected faults: {len(missed)}; the first tile they change is "
+                 + ", ".join(f"{state} for {count}" for state, count in sorted(first.items())))
     by_module = defaultdict(list)
     for index in missed:
         by_module[faults[index].module].append(index)
@@ -553,9 +561,12 @@ def main():
         for index in by_module[module]:
             fault = faults[index]
             changed_tiles, missed_tiles, verdicts = results[index]
+            head = changed_tiles[0]
+            state = verdicts[missed_tiles.index(head)] if head in missed_tiles else "flagged"
             lines.append(f"    {fault.instance or fault.part} {fault.cell}/{fault.pin} ({fault.kind}) net {fault.net} "
-                         f"stuck-at-{fault.value}: tiles changed {len(changed_tiles)}, unflagged {missed_tiles[:6]}"
-                         f"{'..' if len(missed_tiles) > 6 else ''}, verdicts {sorted(set(verdicts))}")
+                         f"stuck-at-{fault.value}: tiles changed {len(changed_tiles)}, first {head} {state}, "
+                         f"unflagged {missed_tiles[:6]}{'..' if len(missed_tiles) > 6 else ''}, "
+                         f"verdicts {sorted(set(verdicts))}")
     report = "\n".join(lines) + "\n"
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
         handle.write(report)

@@ -59,6 +59,8 @@ The checks run with `make ci` (lint, test, elab, coverage, formal and mutants), 
 | `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler and the verdict logic, and the same properties as SVA in the simulator |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL, against the test that must catch it |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
+| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator with kyupy over a recorded top-level run, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for all), against 99 % |
+| `make faultsim-sample` | the same flow on 384 faults in about five minutes, for CI |
 | `make cases` | regenerates the independent reference layers of `dv/tests/cases` with NumPy and onnxruntime in a virtual environment |
 
 Results are written under `build/`.
@@ -79,6 +81,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Check and duplicated logic, N = 32 | 15.8 % of cells | ≤ 8 % | `synth`, missed |
 | RTL line and branch coverage, N = 8 | 100 % of lines and branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
 | Planted faults | 28 of 30 caught, 2 waived as equivalent | all caught or proved | `mutants` |
+| Stuck-at faults of the array and accumulator flagged, N = 8 | 99.73 % of those that change an output, in a sample of 20,000 of 331,396 (95 % lower bound 99.62 %) | ≥ 99 % | `faultsim` |
 | Proofs | 9 SymbiYosys jobs proved, the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
 ## Known issues
@@ -88,4 +91,5 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - Upsets of the array's own per-pass record, which the sideband checks trust, are not injected or handled; a lost record end would hang the layer.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
-- Place and route, the equivalence check of a routed netlist, gate-level simulation and the stuck-at fault simulation of the reduced build have not been built.
+- Place and route, the equivalence check of a routed netlist and gate-level simulation have not been built.
+- Stuck-at faults that break the per-pass record of the array's sideband check, and a stuck pixel bit in the first accumulator lane, change tiles without a flag. In the recorded run each of them is flagged or gets no verdict at the first tile it changes, so the engine would end the layer there through the retry or the tile bound, but a layer of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts under the pixel fault. The fault-simulation figure is from a sample, because the whole list takes about four hours on two cores.
