@@ -1,0 +1,33 @@
+# layout of one block, named by UNIT, with top module UNIT_TOP and the netlist UNIT_NETLIST
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT_TOP)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))mnt_unit.sdc
+
+# memory macros
+MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow corner for optimization, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+
+export NUM_CORES ?= 4
+
+# setup and hold per corner, written beside the flow's final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))report_corners.tcl
