@@ -56,6 +56,7 @@ cases:
 
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include tools/pnr.mk
 
 clean:
 	rm -rf $(BUILD)
