@@ -3,6 +3,7 @@
 PNR_BUILD := $(CURDIR)/$(BUILD)/pnr
 PNR_ONLY ?= .
 export PNR_CORES ?= 4
+export PNR_ROUTER := $(ROUTER_EXE)
 GLS_BUILD := $(BUILD)/gls
 GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

@@ -11,6 +11,8 @@ root=$(pwd)
 dir=$build/$name
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cores=${PNR_CORES:-4}
+router=${PNR_ROUTER:-$(command -v laypnr)}
+[ -x "$router" ] || { echo "$name: no router"; exit 1; }
 macros="fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64"
 
 rm -rf "$dir"
@@ -33,7 +35,7 @@ stamp synth
 work=$dir/flow
 make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   UNIT="$name" UNIT_TOP="$top" UNIT_NETLIST="$dir/synth/$top.v" \
-  WORK_HOME="$work" OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" \
+  WORK_HOME="$work" OPENROAD_EXE="$router" NUM_CORES="$cores" \
   finish > "$dir/flow.log" 2>&1 || status=1
 stamp layout
 python3 tools/pnr/check_unit.py "$name" "$work" "$dir/synth" > "$dir/check.txt" 2>&1 || status=1
