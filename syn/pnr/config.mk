@@ -20,6 +20,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 45
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# small blocks with many ports get room at the edge for their pins
+ifneq ($(filter $(UNIT),acc_cmp acc_fix acc_vrd),)
+export CORE_UTILIZATION = 25
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
