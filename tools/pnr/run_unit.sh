@@ -36,7 +36,6 @@ work=$dir/flow
 make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   UNIT="$name" UNIT_TOP="$top" UNIT_NETLIST="$dir/synth/$top.v" \
   WORK_HOME="$work" OPENROAD_EXE="$router" NUM_CORES="$cores" \
-  POST_FLOORPLAN_TCL="$root/tools/pnr/align_port_clock.tcl" \
   finish > "$dir/flow.log" 2>&1 || status=1
 stamp layout
 python3 tools/pnr/check_unit.py "$name" "$work" "$dir/synth" > "$dir/check.txt" 2>&1 || status=1
