@@ -1,4 +1,4 @@
-// injection into the netlist is refused: its registers carry no names from the RTL
+// injection into the netlist is refused, because its registers carry no names from the RTL
 module mnt_tb_inject #(
     parameter integer N = 8
 ) ();
