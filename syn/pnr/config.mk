@@ -26,6 +26,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter $(UNIT),acc_cmp acc_fix acc_vrd),)
 export CORE_UTILIZATION = 25
 endif
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
