@@ -57,6 +57,7 @@ cases:
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/faultsim/faultsim.mk
+include tools/pnr.mk
 
 clean:
 	rm -rf $(BUILD)
