@@ -504,6 +504,10 @@ Requests that meet
      - the oldest entry is removed and the new entry is dropped
    * - an entry arrives at an empty log
      - LOG_ENTRY0 to LOG_ENTRY3 show it from the next cycle
+   * - a second failure of a tile, or a passed progress bound, in the same cycle as an error response or CTRL.ABORT
+     - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written
+   * - an error response, CTRL.ABORT, a second failure or a passed progress bound while the layer is already ending through the clean abort
+     - ignored, the layer keeps the code of the first cause
 
 AXI master
 ----------
