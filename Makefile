@@ -12,7 +12,7 @@ export MNT_SIM_RANDOM := $(call SIM_RANDOM_STATE,SEED)
 
 .PHONY: ci lint lint-verilator lint-slang test elab mutants synth cases clean
 
-ci: lint test elab coverage formal mutants
+ci: lint test elab coverage formal mutants faultsim-sample
 
 lint: lint-verilator lint-slang
 

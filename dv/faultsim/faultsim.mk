@@ -11,7 +11,7 @@ FAULTSIM_FLOW = $(FAULTSIM_PY) dv/faultsim/flow.py --synth '$(SYNTH)' --synth-sc
 
 $(FAULTSIM_VENV)/ready:
 	python3 -m venv $(FAULTSIM_VENV)
-	$(FAULTSIM_VENV)/bin/pip install -q kyupy numpy numba
+	$(FAULTSIM_VENV)/bin/pip install -q kyupy==0.0.5 numpy==2.4.6 numba==0.68.1
 	touch $@
 
 faultsim: $(FAULTSIM_VENV)/ready

@@ -104,15 +104,40 @@ def shuf(items, count, seed):
     return [items[int(value)] for value in result.stdout.split()]
 
 
+def add_rows(table, kinds, seed):
+    """Append one row per kind in kinds, drawn from lines that no row names yet."""
+    with open(table) as handle:
+        header = handle.readline()
+        rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+    taken = {(row[3], row[6]) for row in rows}
+    last = max(int(row[0][1:]) for row in rows)
+    candidates = [row for row in candidate_lines() if (row[2], row[4].strip()) not in taken]
+    added = []
+    for offset, kind in enumerate(kinds):
+        pool = [row for row in candidates if row[1] == kind and (row[2], row[4].strip()) not in taken]
+        unit, kind, path, number, text = shuf(pool, 1, seed + offset)[0]
+        taken.add((path, text.strip()))
+        name, new_text = fault_for(text)
+        last += 1
+        added.append(f"M{last:02d}\t{unit}\t{kind}\t{path}\t{number}\t{name}\t{text.strip()}\t{new_text.strip()}\t-\t-\n")
+    with open(table, "a") as handle:
+        handle.writelines(added)
+    print(f"added {len(added)} rows to {table}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--add", default="", help="kinds of rows to append to an existing table, for example control,data")
     args = parser.parse_args()
 
+    if args.add:
+        add_rows(args.table, args.add.split(","), args.seed)
+        return
     if os.path.exists(args.table):
-        sys.exit(f"{args.table} exists; later draws only add rows, by hand")
+        sys.exit(f"{args.table} exists; later draws only add rows, with --add")
 
     rows = candidate_lines()
     control = [row for row in rows if row[1] == "control"]
