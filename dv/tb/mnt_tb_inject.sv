@@ -240,8 +240,8 @@ module mnt_tb_inject #(
   localparam int RECORD_ENTRY_TILE_LAST = 2;
 
   // Fields wider than 128 bits report the 128-bit window that holds the flipped bit. Verilator
-  // refuses a testbench write into a register with an asynchronous reset, so there only the
-  // record entries, which have no reset, are flipped.
+  // refuses a testbench write into a register with an asynchronous reset, so there no record
+  // field is flipped.
 `ifdef VERILATOR
   `define MNT_RECORD(target) \
     begin \
@@ -261,19 +261,6 @@ module mnt_tb_inject #(
       end \
     end
 `endif
-
-  `define MNT_RECORD_ENTRY(target) \
-    begin \
-      bits = $bits(target); \
-      if (bit_index >= 0 && bit_index < bits) begin \
-        wide = 1024'(target); \
-        old = 128'(wide); \
-        wide[bit_index] = ~wide[bit_index]; \
-        target = wide[$bits(target)-1:0]; \
-        now = 128'(wide); \
-        ok = 1'b1; \
-      end \
-    end
 
   function automatic int record_depth();
     return $size(tb.dut.u_array.u_side.rec_q);
@@ -321,7 +308,7 @@ module mnt_tb_inject #(
     case (field)
       RECORD_VALID: `MNT_RECORD(tb.dut.u_array.u_side.exp_valid_q)
       RECORD_FIRST: `MNT_RECORD(tb.dut.u_array.u_side.exp_first_q)
-      RECORD_ENTRY: `MNT_RECORD_ENTRY(tb.dut.u_array.u_side.rec_q[entry])
+      RECORD_ENTRY: `MNT_RECORD(tb.dut.u_array.u_side.rec_q[entry])
       RECORD_WR_PTR: `MNT_RECORD(tb.dut.u_array.u_side.wr_ptr_q)
       RECORD_INDEX: `MNT_RECORD(tb.dut.u_array.u_side.exp_idx_q)
       RECORD_PARITY: `MNT_RECORD(tb.dut.u_array.u_side.exp_par_q)
@@ -331,5 +318,4 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RECORD
-  `undef MNT_RECORD_ENTRY
 endmodule

@@ -89,9 +89,14 @@ module mnt_array_side #(
   wire [REC_W-2:0] in_rec = {in_bank_i, in_tile_first_i, in_tile_last_i, in_tag_i};
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
-  always @(posedge clk_i) begin
-    if (pass_start) begin
-      rec_q[next_ptr] <= {^in_rec, in_rec};
+  // the records are reset, so that an index moved by an upset never reads an unwritten entry
+  for (i = 0; i < DEPTH; i = i + 1) begin : g_rec
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rec_q[i] <= {REC_W{1'b0}};
+      end else if (pass_start && next_ptr == i) begin
+        rec_q[i] <= {^in_rec, in_rec};
+      end
     end
   end
 
@@ -162,9 +167,13 @@ module mnt_array_side #(
       exp_first_q <= {exp_first_q[DELAY-2:0], in_valid_i && in_first_i};
       exp_idx_q   <= {exp_idx_q[(DELAY-1)*IDX_W-1:0], in_idx};
       exp_par_q   <= {exp_par_q[DELAY-2:0], ^{in_valid_i, pass_start, in_idx}};
+      // with no pixel in flight any pointer value serves, so a failed parity is taken back and
+      // the report does not keep the array busy under abort
       if (pass_start) begin
         wr_ptr_q <= next_ptr;
         wr_par_q <= ^next_ptr;
+      end else if (!(|exp_valid_q)) begin
+        wr_par_q <= ^wr_ptr_q;
       end
       if (exp_valid) begin
         pixel_q <= exp_pixel + 1'b1;
