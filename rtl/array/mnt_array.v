@@ -4,6 +4,10 @@ module mnt_array #(
     input wire clk_i,
     input wire rst_ni,
 
+    input wire       cmd_layer_start_i,
+    input wire [6:0] cmd_cfg_passes_i,
+    input wire [1:0] cmd_arr_bank_feed_i,
+
     input wire [                    8*N-1:0] act_arr_data_i,
     input wire                               act_arr_valid_i,
     input wire                               act_arr_pass_first_i,
@@ -292,6 +296,9 @@ module mnt_array #(
   ) u_side (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .layer_start_i    (cmd_layer_start_i),
+      .passes_i         (cmd_cfg_passes_i),
+      .feed_i           (cmd_arr_bank_feed_i),
       .in_valid_i       (act_arr_valid_i),
       .in_first_i       (act_arr_pass_first_i),
       .in_tile_first_i  (act_arr_tile_first_i),

@@ -36,6 +36,8 @@ module mnt_array_chk #(
     input logic exit_lost,
     input logic exit_full,
     input logic arr_idle_o,
+    input logic seq_bad,
+    input logic head_unowned,
     input logic record_ok,
     input logic record_write,
     input logic [$clog2((2*N+1)/16+2)-1:0] record_index,
@@ -220,6 +222,11 @@ module mnt_array_chk #(
   assert property (@(posedge clk_i) disable iff (!live) record_write |-> !record_named);
   a_record_ok :
   assert property (@(posedge clk_i) disable iff (!live) record_ok);
+  // every pass follows the tile sequence, and values reach only a bank the feeder owns
+  a_pass_sequence :
+  assert property (@(posedge clk_i) disable iff (!live) !seq_bad);
+  a_head_owned :
+  assert property (@(posedge clk_i) disable iff (!live) !head_unowned);
   // whatever the records hold, the array is idle a fixed time after its last input pixel
   a_idle_quiet :
   assert property (@(posedge clk_i) disable iff (!live) quiet >= IDLE_LAT |-> arr_idle_o);
@@ -300,6 +307,8 @@ bind mnt_array mnt_array_chk #(
     .exit_lost            (u_exit.lost),
     .exit_full            (u_exit.full),
     .arr_idle_o           (arr_idle_o),
+    .seq_bad              (u_side.pass_start && u_side.seq_bad),
+    .head_unowned         (u_side.head_valid_i && !u_side.feed_q[u_side.head_bank_i]),
     .record_ok            (&u_side.line_ok && u_side.wr_ok),
     .record_write         (u_side.pass_start),
     .record_index         (u_side.next_ptr),

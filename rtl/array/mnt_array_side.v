@@ -4,6 +4,10 @@ module mnt_array_side #(
     input wire clk_i,
     input wire rst_ni,
 
+    input wire       layer_start_i,
+    input wire [6:0] passes_i,
+    input wire [1:0] feed_i,
+
     input wire       in_valid_i,
     input wire       in_first_i,
     input wire       in_tile_first_i,
@@ -54,7 +58,8 @@ module mnt_array_side #(
   // records live from the first pixel in to the last pixel checked
   localparam integer DEPTH = 1 << $clog2((DELAY - 1) / PASS_MIN_PERIOD + 2);
   localparam integer IDX_W = $clog2(DEPTH);
-  localparam integer REC_W = 6;
+  localparam integer REC_W = 7;
+  localparam integer REC_BAD = 5;
   localparam integer REC_BANK = 4;
   localparam integer REC_TILE_LAST = 2;
 
@@ -82,11 +87,71 @@ module mnt_array_side #(
     end
   endgenerate
 
-  // pass records, written at the first pixel in
+  // pass sequence of the feeder, checked against the array's own count of the open tile
+  reg seq_open_q;
+  reg seq_bank_q;
+  reg seq_reject_q;
+  reg [PASS_W-1:0] seq_count_q;
+  reg seq_par_q;
+  reg [1:0] feed_q;
+  reg [1:0] used_q;
+  reg seq_bad_s1;
+
   wire pass_start = in_valid_i && in_first_i;
+  wire seq_ok = (^{seq_open_q, seq_bank_q, seq_reject_q, seq_count_q}) == seq_par_q;
+  wire seq_first = !seq_open_q || !seq_ok;
+  wire [PASS_W-1:0] seq_count = seq_first ? {{(PASS_W - 1) {1'b0}}, 1'b1} : seq_count_q + 1'b1;
+  wire seq_last = seq_count == passes_i;
+  wire seq_bank = seq_first ? in_bank_i : seq_bank_q;
+
+  // a tile starts only in a bank the command processor has given the feeder and no tile has used
+  wire owned = feed_q[in_bank_i] && !used_q[in_bank_i];
+  wire reject = seq_first ? !owned : seq_reject_q;
+
+  // a pass that breaks the sequence is dropped, and one that should start a tile but does not
+  // claim to leaves the count closed, so it realigns at the next first pass
+  wire seq_bad = !seq_ok || reject || (in_tile_first_i != seq_first) ||
+      (in_tile_last_i != seq_last) || (in_bank_i != seq_bank);
+  wire seq_stray = seq_first && !in_tile_first_i;
+  wire seq_close = seq_last && !seq_stray;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_open_q <= 1'b0;
+      seq_bank_q <= 1'b0;
+      seq_reject_q <= 1'b0;
+      seq_count_q <= {PASS_W{1'b0}};
+      seq_par_q <= 1'b0;
+      feed_q <= 2'b00;
+      used_q <= 2'b00;
+      seq_bad_s1 <= 1'b0;
+    end else begin
+      feed_q <= feed_i;
+      used_q <= used_q & feed_q;
+      seq_bad_s1 <= pass_start && seq_bad;
+      if (layer_start_i) begin
+        seq_open_q <= 1'b0;
+        seq_bank_q <= 1'b0;
+        seq_reject_q <= 1'b0;
+        seq_count_q <= {PASS_W{1'b0}};
+        seq_par_q <= 1'b0;
+      end else if (pass_start) begin
+        seq_open_q <= !seq_close && !seq_stray;
+        seq_bank_q <= seq_bank;
+        seq_reject_q <= reject;
+        seq_count_q <= seq_count;
+        seq_par_q <= ^{!seq_close && !seq_stray, seq_bank, reject, seq_count};
+        if (seq_first && !seq_stray) begin
+          used_q <= (used_q & feed_q) | (2'b01 << in_bank_i);
+        end
+      end
+    end
+  end
+
+  // pass records, written at the first pixel in with the flags the pass should carry
   wire [IDX_W-1:0] next_ptr = wr_ptr_q + 1'b1;
   wire [IDX_W-1:0] in_idx = pass_start ? next_ptr : wr_ptr_q;
-  wire [REC_W-2:0] in_rec = {in_bank_i, in_tile_first_i, in_tile_last_i, in_tag_i};
+  wire [REC_W-2:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close, in_tag_i};
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
   always @(posedge clk_i) begin
@@ -101,7 +166,7 @@ module mnt_array_side #(
   wire [REC_W-1:0] head_rec = rec_q[exp_idx_q[(HEAD-1)*IDX_W+:IDX_W]];
   wire head_rec_ok = !(^head_rec);
   wire head_ok = head_valid && line_ok[HEAD-1] && head_rec_ok && (head_first_i == head_first) &&
-      (head_bank_i == head_rec[REC_BANK]);
+      (head_bank_i == head_rec[REC_BANK]) && !head_rec[REC_BAD] && feed_q[head_bank_i];
   wire head_drop = head_valid_i && !head_ok;
   wire head_rec_bank = head_rec[REC_BANK];
 
@@ -123,14 +188,14 @@ module mnt_array_side #(
   wire [REC_W-1:0] rec = rec_q[exp_idx_q[(DELAY-1)*IDX_W+:IDX_W]];
   wire rec_ok = !(^rec);
   wire rec_bank = rec[REC_BANK];
-  wire [REC_W-2:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
+  wire [REC_BANK:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
   wire sound = line_ok[DELAY-1] && (!exp_valid || rec_ok);
   wire trusted = sound && line_ok[DELAY-2];
 
   wire mismatch = !sound || (chk_valid_i != exp_valid) ||
                   (exp_valid && ((chk_first_i != exp_first) ||
                                  (chk_pixel_i != exp_pixel) ||
-                                 (chk_rec != rec[REC_W-2:0])));
+                                 (chk_rec != rec[REC_BANK:0])));
 
   // the end of a tile comes from the record, and from the travelling flags while the record
   // fails its parity, because one upset cannot corrupt both
@@ -171,8 +236,10 @@ module mnt_array_side #(
       end
       end_valid_s1 <= end_now;
       end_bank_s1 <= end_bank;
-      err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok;
-      err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok;
+      err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok ||
+          seq_bad_s1;
+      err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok ||
+          seq_bad_s1;
     end
   end
 

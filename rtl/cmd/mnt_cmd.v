@@ -98,7 +98,8 @@ module mnt_cmd (
     out_cmd_written_i,
     out_cmd_written_kgroup_i,
     out_cmd_drain_fault_i,
-    out_cmd_drain_fault_pixel_i
+    out_cmd_drain_fault_pixel_i,
+    cmd_arr_bank_feed_o
 );
 
   parameter integer N = 32;
@@ -227,6 +228,7 @@ module mnt_cmd (
   input wire [KG_W-1:0] out_cmd_written_kgroup_i;
   input wire out_cmd_drain_fault_i;
   input wire [PIX_W-1:0] out_cmd_drain_fault_pixel_i;
+  output wire [1:0] cmd_arr_bank_feed_o;
 
   // queue
   wire queue_push;
@@ -508,6 +510,7 @@ module mnt_cmd (
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
       .bank_free_o                (bank_free),
+      .bank_feed_o                (cmd_arr_bank_feed_o),
       .retry_valid_o              (retry_valid),
       .retry_pending_o            (retry_pending),
       .retry_push_o               (retry_push),

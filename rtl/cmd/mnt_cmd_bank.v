@@ -32,6 +32,7 @@ module mnt_cmd_bank (
     tile_pass_i,
     stall_pass_i,
     bank_free_o,
+    bank_feed_o,
     retry_valid_o,
     retry_pending_o,
     retry_push_o,
@@ -111,6 +112,7 @@ module mnt_cmd_bank (
   input wire stall_pass_i;
 
   output wire [BANKS-1:0] bank_free_o;
+  output wire [BANKS-1:0] bank_feed_o;
   output wire retry_valid_o;
   output wire retry_pending_o;
   output wire retry_push_o;
@@ -224,6 +226,7 @@ module mnt_cmd_bank (
 
   assign bank_free_o[0] = bank_state_q[0] == BANK_FREE;
   assign bank_free_o[1] = bank_state_q[1] == BANK_FREE;
+  assign bank_feed_o = feeding;
 
   // a verdict waits while a drain fault is about to be acted on, never under abort
   assign cmd_acc_vrd_ready_o = abort_i || !complete_fault_s1;

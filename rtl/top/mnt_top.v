@@ -255,6 +255,7 @@ module mnt_top #(
   wire [KG_W-1:0] out_cmd_written_kgroup;
   wire out_cmd_drain_fault;
   wire [PIX_W-1:0] out_cmd_drain_fault_pixel;
+  wire [1:0] cmd_arr_bank_feed;
 
   mnt_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -364,7 +365,8 @@ module mnt_top #(
       .out_cmd_written_i          (out_cmd_written),
       .out_cmd_written_kgroup_i   (out_cmd_written_kgroup),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault),
-      .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel)
+      .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel),
+      .cmd_arr_bank_feed_o        (cmd_arr_bank_feed)
   );
 
   mnt_dma #(
@@ -560,6 +562,9 @@ module mnt_top #(
   ) u_array (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
+      .cmd_layer_start_i    (cmd_layer_start),
+      .cmd_cfg_passes_i     (cmd_cfg_passes),
+      .cmd_arr_bank_feed_i  (cmd_arr_bank_feed),
       .act_arr_data_i       (act_arr_data),
       .act_arr_valid_i      (act_arr_valid),
       .act_arr_pass_first_i (act_arr_pass_first),
