@@ -151,7 +151,8 @@ module mnt_array_side #(
   // pass records, written at the first pixel in with the flags the pass should carry
   wire [IDX_W-1:0] next_ptr = wr_ptr_q + 1'b1;
   wire [IDX_W-1:0] in_idx = pass_start ? next_ptr : wr_ptr_q;
-  wire [REC_W-2:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close, in_tag_i};
+  // a tile whose first pass named a bank it may not use has no end, because its bank is unknown
+  wire [REC_W-2:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close && !reject, in_tag_i};
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
   always @(posedge clk_i) begin
