@@ -293,9 +293,10 @@ module mnt_act_seq #(
         req_done_q <= 1'b1;
       end
 
+      // an upset of the walk's pass-first flag loses the start pulse, so an abort also clears it
       if (go) begin
         wait_pulse_q <= 1'b1;
-      end else if (walk_pass_start_i) begin
+      end else if (walk_pass_start_i || cmd_abort_i) begin
         wait_pulse_q <= 1'b0;
       end
 
