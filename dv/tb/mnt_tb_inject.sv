@@ -218,9 +218,75 @@ module mnt_tb_inject #(
     else release tb.dut.wgt_act_shadow_ready;
   endtask
 
+  // The feeder's pass flags on their way to the array. The walk's output stage alone changes one
+  // pixel, and every stage together with the walk register changes the rest of the pass, as an
+  // upset of the walk register before the pass's first pixel left it would.
+  localparam int FEED_BANK = 0;
+  localparam int FEED_PASS_FIRST = 1;
+  localparam int FEED_TILE_FIRST = 2;
+  localparam int FEED_TILE_LAST = 3;
+
+  `define MNT_FEED(name) \
+    begin \
+      old = {tb.dut.u_act.u_walk.wk_``name``_q, tb.dut.u_act.u_walk.``name``_s1, \
+             tb.dut.u_act.u_walk.``name``_s2, tb.dut.u_act.u_walk.``name``_s3, \
+             tb.dut.u_act.u_walk.``name``_s4}; \
+      tb.dut.u_act.u_walk.``name``_s4 = ~tb.dut.u_act.u_walk.``name``_s4; \
+      if (whole) begin \
+        tb.dut.u_act.u_walk.``name``_s3 = ~tb.dut.u_act.u_walk.``name``_s3; \
+        tb.dut.u_act.u_walk.``name``_s2 = ~tb.dut.u_act.u_walk.``name``_s2; \
+        tb.dut.u_act.u_walk.``name``_s1 = ~tb.dut.u_act.u_walk.``name``_s1; \
+        tb.dut.u_act.u_walk.wk_``name``_q = ~tb.dut.u_act.u_walk.wk_``name``_q; \
+      end \
+      now = {tb.dut.u_act.u_walk.wk_``name``_q, tb.dut.u_act.u_walk.``name``_s1, \
+             tb.dut.u_act.u_walk.``name``_s2, tb.dut.u_act.u_walk.``name``_s3, \
+             tb.dut.u_act.u_walk.``name``_s4}; \
+    end
+
+  // old and now list the walk register first and the output stage last
+  task automatic feed_flip(int field, bit whole, output logic [4:0] old, output logic [4:0] now);
+    old = '0;
+    now = '0;
+    case (field)
+      FEED_BANK: `MNT_FEED(bank)
+      FEED_TILE_FIRST: `MNT_FEED(tile_first)
+      FEED_TILE_LAST: `MNT_FEED(tile_last)
+      FEED_PASS_FIRST: begin
+        // the pass-first flag of a later pixel comes from the walk's own first flag
+        old = {tb.dut.u_act.u_walk.wk_first_q, 3'b000, tb.dut.u_act.u_walk.pass_first_s4};
+        if (whole) tb.dut.u_act.u_walk.wk_first_q = ~tb.dut.u_act.u_walk.wk_first_q;
+        else tb.dut.u_act.u_walk.pass_first_s4 = ~tb.dut.u_act.u_walk.pass_first_s4;
+        now = {tb.dut.u_act.u_walk.wk_first_q, 3'b000, tb.dut.u_act.u_walk.pass_first_s4};
+      end
+      default: ;
+    endcase
+  endtask
+
+  `undef MNT_FEED
+
+  // the checkers of every unit that sees the feeder's flags, the pass start to the weight loader
+  // included
+  task automatic feed_checks(bit on);
+    array_checks(on);
+    if (on) begin
+      $asserton(0, tb.dut.u_act);
+      $asserton(0, tb.dut.u_rck);
+      $asserton(0, tb.dut.u_wgt);
+    end else begin
+      $assertoff(0, tb.dut.u_act);
+      $assertoff(0, tb.dut.u_rck);
+      $assertoff(0, tb.dut.u_wgt);
+    end
+  endtask
+
+  // owner of a bank in the command processor, 2 and 3 while it is drained
+  function automatic int bank_owner(int bank);
+    return int'(tb.dut.u_cmd.u_bank.bank_state_q[bank]);
+  endfunction
+
   // The array's own record of the passes in flight. Every name of it is in this block, so that
-  // a change of the record's structure is made here alone. Entries are {parity, bank, tile
-  // first, tile last, tag[1:0]}, and every pixel in the delay lines carries the index of its
+  // a change of the record's structure is made here alone. Entries are {parity, dropped, bank,
+  // tile first, tile last, tag[1:0]}, and every pixel in the delay lines carries the index of its
   // entry and a parity bit.
   localparam int RECORD_VALID = 0;
   localparam int RECORD_FIRST = 1;
