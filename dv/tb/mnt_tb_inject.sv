@@ -249,9 +249,12 @@ module mnt_tb_inject #(
     end
 
   // old and now list the walk register first and the output stage last
+  // Verilator refuses these writes into registers with an asynchronous reset, so there the task
+  // flips nothing and returns old equal to now
   task automatic feed_flip(int field, bit whole, output logic [4:0] old, output logic [4:0] now);
     old = '0;
     now = '0;
+`ifndef VERILATOR
     case (field)
       FEED_BANK: `MNT_FEED(bank)
       FEED_TILE_FIRST: `MNT_FEED(tile_first)
@@ -265,6 +268,7 @@ module mnt_tb_inject #(
       end
       default: ;
     endcase
+`endif
   endtask
 
   `undef MNT_FEED
