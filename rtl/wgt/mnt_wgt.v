@@ -97,6 +97,7 @@ module mnt_wgt #(
   reg load_done_q;
   reg load_open_q;
   wire pos_fault;
+  wire commit_ok;
 
   // dma requests
   reg [ADDR_W-1:0] req_addr_q;
@@ -168,6 +169,8 @@ module mnt_wgt #(
   wire [WORD_W-1:0] odd_rdata;
   wire [FSTORE_W-1:0] filt_rdata;
   wire rowchk_busy;
+  wire rowchk_fault;
+  wire rowchk_fault_bank;
 
   // load command and dma requests
   wire load_accept = cmd_wgt_load_valid_i && wgt_cmd_load_ready_o;
@@ -183,7 +186,10 @@ module mnt_wgt #(
   };
   wire [BEATS_W-1:0] load_beats = {load_passes_q, {LOG_N{1'b0}}};
 
-  assign wgt_cmd_load_ready_o = (load_state_q == LOAD_IDLE);
+  // a load that ended without its done keeps the next command out, because the command processor
+  // would take the next load's done as its own
+  assign wgt_cmd_load_ready_o = (load_state_q == LOAD_IDLE) &&
+      (!load_open_q || wgt_cmd_load_done_o);
   assign wgt_dma_rd_valid_o = (load_state_q == LOAD_RUN) && (req_left_q != {BEATS_W{1'b0}}) &&
       req_room && !cmd_abort_i;
   assign wgt_dma_rd_addr_o = req_addr_q;
@@ -222,8 +228,9 @@ module mnt_wgt #(
   wire odd_sh = sh_rd_active_q && sh_odd;
   wire even_rck = rck_grant && !rck_odd;
   wire odd_rck = rck_grant && rck_odd;
-  wire even_commit = commit && !commit_odd;
-  wire odd_commit = commit && commit_odd;
+  wire commit_write = commit && commit_ok;
+  wire even_commit = commit_write && !commit_odd;
+  wire odd_commit = commit_write && commit_odd;
 
   wire [BANK_AW-1:0] sh_bank_addr = {sh_rd_slot_q, sh_rd_row_q[LOG_N-1:1]};
   wire [BANK_AW-1:0] rck_bank_addr = {rck_wgt_rd_slot_i, rck_wgt_rd_row_i[LOG_N-1:1]};
@@ -591,8 +598,8 @@ module mnt_wgt #(
       .DEPTH(FSTORE_DEPTH)
   ) u_filt_store (
       .clk_i  (clk_i),
-      .en_i   (sh_rd_active_q || commit),
-      .we_i   (commit),
+      .en_i   (sh_rd_active_q || commit_write),
+      .we_i   (commit_write),
       .addr_i (filt_addr),
       .wdata_i({chain_sum, tree_sum}),
       .rdata_o(filt_rdata)
@@ -605,11 +612,11 @@ module mnt_wgt #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (load_accept),
+      .kgroup_i     (cmd_wgt_load_kgroup_i),
       .first_slot_i (cmd_wgt_load_slot_i),
       .passes_i     (cmd_cfg_passes_i),
       .addr_load_i  (load_state_q == LOAD_ADDR),
       .base_i       (cmd_cfg_wgt_base_i),
-      .offset_i     (load_offset_q),
       .req_fire_i   (req_fire),
       .req_addr_i   (req_addr_q),
       .req_left_i   (req_left_q),
@@ -624,6 +631,7 @@ module mnt_wgt #(
       .land_commit_i(commit_ptr_q),
       .pipe_valid_i ({beat_v_s3, beat_v_s2, beat_v_s1}),
       .feed_odd_i   (land_odd_s1),
+      .commit_ok_o  (commit_ok),
       .fault_o      (pos_fault)
   );
 
@@ -637,16 +645,44 @@ module mnt_wgt #(
       .filt_a_i     (sh_filt_a_q),
       .filt_b_i     (sh_filt_b_q),
       .bank_i       (sh_bank_q),
-      .fault_valid_o(wgt_acc_fault_valid_o),
-      .fault_bank_o (wgt_acc_fault_bank_o),
+      .fault_valid_o(rowchk_fault),
+      .fault_bank_o (rowchk_fault_bank),
       .busy_o       (rowchk_busy)
   );
+
+  // checker faults, one bank a cycle. A position fault belongs to both banks, because the
+  // tiles of either may read a slot that a misplaced commit reached, so the second bank waits a
+  // cycle. A row check fault alone goes out in its own cycle.
+  reg [1:0] fault_pend_q;
+  reg fault_last_q;
+
+  wire [1:0] rowchk_hot = {rowchk_fault && rowchk_fault_bank, rowchk_fault && !rowchk_fault_bank};
+  wire [1:0] fault_flag = fault_pend_q | rowchk_hot | {2{pos_fault}};
+  wire fault_pick = fault_flag[1] && (!fault_flag[0] || !fault_last_q);
+  wire [1:0] fault_pick_hot = (|fault_flag) ? {fault_pick, !fault_pick} : 2'b00;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_pend_q <= 2'b00;
+      fault_last_q <= 1'b0;
+    end else if (cmd_abort_i) begin
+      fault_pend_q <= 2'b00;
+    end else begin
+      fault_pend_q <= fault_flag & ~fault_pick_hot;
+      if (|fault_flag) begin
+        fault_last_q <= fault_pick;
+      end
+    end
+  end
+
+  assign wgt_acc_fault_valid_o = |fault_flag;
+  assign wgt_acc_fault_bank_o = fault_pick;
 
   // a position fault of the last beat arrives together with the done
   assign wgt_cmd_load_done_o = load_done_q && load_open_q && (load_state_q == LOAD_IDLE) &&
       !pos_fault;
   assign wgt_idle_o = (load_state_q == LOAD_IDLE) && (pend_beats_q == {LAND_PTR_W{1'b0}}) &&
       !load_done_q && !req_pend_q && !armed_q && !sh_rd_active_q && !sh_v_s1 && !sh_valid_q &&
-      !rck_v_s1 && !rck_valid_q && !rowchk_busy;
+      !rck_v_s1 && !rck_valid_q && !rowchk_busy && (fault_pend_q == 2'b00);
 
 endmodule

@@ -5,11 +5,11 @@ module mnt_wgt_poschk #(
     input wire rst_ni,
 
     input wire        start_i,
+    input wire [ 8:0] kgroup_i,
     input wire [ 5:0] first_slot_i,
     input wire [ 6:0] passes_i,
     input wire        addr_load_i,
     input wire [31:0] base_i,
-    input wire [15:0] offset_i,
 
     input wire                   req_fire_i,
     input wire [           31:0] req_addr_i,
@@ -28,6 +28,7 @@ module mnt_wgt_poschk #(
     input wire [2:0] pipe_valid_i,
     input wire       feed_odd_i,
 
+    output wire commit_ok_o,
     output wire fault_o
 );
 
@@ -37,19 +38,44 @@ module mnt_wgt_poschk #(
   localparam integer OFFSET_W = KG_W + PASS_W;
   localparam integer SLOT_END_W = OFFSET_W + 1;
 
+  reg [SLOT_W-1:0] first_slot_q;
   reg [SLOT_W-1:0] end_slot_q;
+  reg [KG_W-1:0] kgroup_q;
+  reg mul_q;
+  reg [OFFSET_W-1:0] offset_q;
   reg [ADDR_W-1:0] end_addr_q;
   reg fault_q;
 
+  // own copy of the k-group and its offset, so that an upset of the loader's copy moves the
+  // request address away from the end address instead of moving both
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_q <= 1'b0;
+    end else begin
+      mul_q <= start_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (start_i) begin
+      kgroup_q <= kgroup_i;
+    end
+    if (mul_q) begin
+      offset_q <= {{PASS_W{1'b0}}, kgroup_q} * {{KG_W{1'b0}}, passes_i};
+    end
+  end
+
   // one past the last slot and one past the last byte of the load, from the command
-  wire [SLOT_END_W-1:0] end_offset = {1'b0, offset_i} + {{(SLOT_END_W - PASS_W) {1'b0}}, passes_i};
+  wire [SLOT_END_W-1:0] end_offset = {1'b0, offset_q} + {{(SLOT_END_W - PASS_W) {1'b0}}, passes_i};
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_slot_q <= {SLOT_W{1'b0}};
       end_slot_q <= {SLOT_W{1'b0}};
       end_addr_q <= {ADDR_W{1'b0}};
     end else begin
       if (start_i) begin
+        first_slot_q <= first_slot_i;
         end_slot_q <= first_slot_i + passes_i[SLOT_W-1:0];
       end
       if (addr_load_i) begin
@@ -68,6 +94,12 @@ module mnt_wgt_poschk #(
   wire req_bad = req_fire_i && (req_end != end_addr_q);
   wire commit_bad = commit_i && ((row_end != {LOG_N{1'b0}}) || (slot_end != end_slot_q));
 
+  // a commit outside the load's own slots would overwrite weights that a running tile reads, so
+  // its write is blocked in the same cycle and the load fails
+  wire [SLOT_W-1:0] commit_index = commit_slot_i - first_slot_q;
+  wire commit_in_range = {1'b0, commit_index} < passes_i;
+  wire range_bad = commit_i && !commit_in_range;
+
   // beats landed and not committed, counted twice, and beats in the builders, counted twice
   wire [5:0] landed_by_resv = land_resv_i - land_pend_i;
   wire [5:0] landed_by_ptr = land_wr_i - land_commit_i;
@@ -83,10 +115,11 @@ module mnt_wgt_poschk #(
     if (!rst_ni) begin
       fault_q <= 1'b0;
     end else begin
-      fault_q <= req_bad || commit_bad || land_bad || half_bad;
+      fault_q <= req_bad || commit_bad || range_bad || land_bad || half_bad;
     end
   end
 
+  assign commit_ok_o = commit_in_range;
   assign fault_o = fault_q;
 
 endmodule
