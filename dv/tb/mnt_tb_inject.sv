@@ -304,4 +304,104 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RECORD
+
+  // The weight loader's load state: commit position, landing pointers, request and command
+  // registers. Every name of it is in this block.
+  localparam int LOAD_COMMIT_SLOT = 0;
+  localparam int LOAD_COMMIT_ROW = 1;
+  localparam int LOAD_COMMIT_LEFT = 2;
+  localparam int LOAD_LAND_WR = 3;
+  localparam int LOAD_LAND_FEED = 4;
+  localparam int LOAD_LAND_COMMIT = 5;
+  localparam int LOAD_REQ_ADDR = 6;
+  localparam int LOAD_REQ_LEFT = 7;
+  localparam int LOAD_KGROUP = 8;
+  localparam int LOAD_OFFSET = 9;
+
+  `define MNT_LOAD(target) \
+    begin \
+      bits = $bits(target); \
+      if (bit_index >= 0 && bit_index < bits) begin \
+        wide = 64'(target); \
+        old = wide; \
+        wide[bit_index] = ~wide[bit_index]; \
+        target = wide[$bits(target)-1:0]; \
+        now = wide; \
+        ok = 1'b1; \
+      end \
+    end
+
+  function automatic int load_width(int field);
+    case (field)
+      LOAD_COMMIT_SLOT: return $bits(tb.dut.u_wgt.commit_slot_q);
+      LOAD_COMMIT_ROW: return $bits(tb.dut.u_wgt.commit_row_q);
+      LOAD_COMMIT_LEFT: return $bits(tb.dut.u_wgt.commit_left_q);
+      LOAD_LAND_WR: return $bits(tb.dut.u_wgt.land_wr_q);
+      LOAD_LAND_FEED: return $bits(tb.dut.u_wgt.feed_ptr_q);
+      LOAD_LAND_COMMIT: return $bits(tb.dut.u_wgt.commit_ptr_q);
+      LOAD_REQ_ADDR: return $bits(tb.dut.u_wgt.req_addr_q);
+      LOAD_REQ_LEFT: return $bits(tb.dut.u_wgt.req_left_q);
+      LOAD_KGROUP: return $bits(tb.dut.u_wgt.load_kgroup_q);
+      LOAD_OFFSET: return $bits(tb.dut.u_wgt.load_offset_q);
+      default: return 0;
+    endcase
+  endfunction
+
+  // state of the load, a store write and its slot, sampled in the middle of a cycle
+  function automatic int load_phase();
+    return int'(tb.dut.u_wgt.load_state_q);
+  endfunction
+
+  function automatic bit load_commit();
+    return tb.dut.u_wgt.commit;
+  endfunction
+
+  function automatic bit store_write(output int slot);
+    slot = 0;
+    if (tb.dut.u_wgt.u_store_even.en_i && tb.dut.u_wgt.u_store_even.we_i) begin
+      slot = int'(tb.dut.u_wgt.u_store_even.addr_i) >> (LOG_N - 1);
+      return 1'b1;
+    end
+    if (tb.dut.u_wgt.u_store_odd.en_i && tb.dut.u_wgt.u_store_odd.we_i) begin
+      slot = int'(tb.dut.u_wgt.u_store_odd.addr_i) >> (LOG_N - 1);
+      return 1'b1;
+    end
+    if (tb.dut.u_wgt.u_filt_store.en_i && tb.dut.u_wgt.u_filt_store.we_i) begin
+      slot = int'(tb.dut.u_wgt.u_filt_store.addr_i) >> LOG_N;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // one bit flip, deposited, of a load state register
+  task automatic load_flip(int field, int bit_index, output logic [63:0] old,
+                           output logic [63:0] now, output int bits, output bit ok);
+    logic [63:0] wide;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    bits = 0;
+    case (field)
+      LOAD_COMMIT_SLOT: `MNT_LOAD(tb.dut.u_wgt.commit_slot_q)
+      LOAD_COMMIT_ROW: `MNT_LOAD(tb.dut.u_wgt.commit_row_q)
+      LOAD_COMMIT_LEFT: `MNT_LOAD(tb.dut.u_wgt.commit_left_q)
+      LOAD_LAND_WR: `MNT_LOAD(tb.dut.u_wgt.land_wr_q)
+      LOAD_LAND_FEED: `MNT_LOAD(tb.dut.u_wgt.feed_ptr_q)
+      LOAD_LAND_COMMIT: `MNT_LOAD(tb.dut.u_wgt.commit_ptr_q)
+      LOAD_REQ_ADDR: `MNT_LOAD(tb.dut.u_wgt.req_addr_q)
+      LOAD_REQ_LEFT: `MNT_LOAD(tb.dut.u_wgt.req_left_q)
+      LOAD_KGROUP: `MNT_LOAD(tb.dut.u_wgt.load_kgroup_q)
+      LOAD_OFFSET: `MNT_LOAD(tb.dut.u_wgt.load_offset_q)
+      default: ;
+    endcase
+  endtask
+
+  `undef MNT_LOAD
+
+  // the weight loader's bound checker, whose position assertion an upset of its load state
+  // breaks on purpose
+  task automatic wgt_checks(bit on);
+    if (on) $asserton(0, tb.dut.u_wgt);
+    else $assertoff(0, tb.dut.u_wgt);
+  endtask
 endmodule
