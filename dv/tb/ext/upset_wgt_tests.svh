@@ -168,7 +168,9 @@
                           "%s: UNCORRECTABLE with the last log entry %s", l.name, entry_text(last)));
     endtask
 
-    task test_upset_wgt();
+    // the commit position and the landing pointers, or the request address, the request count, the
+    // k-group and the offset
+    task test_upset_wgt(bit request);
       mnt_layer l;
       mnt_free_model m;
       int layers, field, bit_index, commits, g, prior, outcome, blocked_before;
@@ -185,9 +187,14 @@
       join_none
 
       // the review case first, then every field with a chosen and a random bit
-      plan_field = '{0, 0, 0, 3, 3, 1, 2, 4, 5, 6, 7, 8, 9, 0, 3};
-      plan_bit = '{5, 0, 4, 5, 3, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
-      layers = n == 8 ? 30 : 3;
+      if (request) begin
+        plan_field = '{6, 7, 8, 9, 6, 7, 8, 9};
+        plan_bit = '{-1, -1, 0, -1, -1, -1, -1, -1};
+      end else begin
+        plan_field = '{0, 0, 0, 3, 3, 1, 2, 4, 5, 0, 3, 1, 2, 4, 5};
+        plan_bit = '{5, 0, 4, 5, 3, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+      end
+      layers = n == 8 ? (request ? 12 : 24) : 3;
       void'($value$plusargs("UPSET_LAYERS=%d", layers));
       for (int i = 0; i < layers; i++) begin
         l = load_layer(i);
@@ -198,15 +205,18 @@
         if (m.passes > 32 || m.kg < 2)
           mnt_report::error($sformatf("%s: %0d passes and %0d k-groups do not overlap loads",
                                       l.name, m.passes, m.kg));
-        field = i < plan_field.size() ? plan_field[i] : fault_rng.below(LOAD_FIELDS);
+        field = i < plan_field.size() ? plan_field[i] :
+            request ? LOAD_FIELD_REQ_ADDR + fault_rng.below(4) : fault_rng.below(LOAD_FIELD_REQ_ADDR);
         bit_index = i < plan_bit.size() ? plan_bit[i] : -1;
         if (bit_index < 0) bit_index = fault_rng.below(tb.inject.load_width(field));
         // the request address is flipped in its beat-aligned bits, which a request could carry
         if (field == LOAD_FIELD_REQ_ADDR && plan_bit.size() <= i) bit_index = $clog2(n) + fault_rng.below(12);
         g = 1 + fault_rng.below(m.kg - 1);
-        if (i == 0) g = 1;
         commits = fault_rng.below(m.passes * n);
-        if (i == 0) commits = n + 1;
+        if (i == 0 && !request) begin
+          g = 1;
+          commits = n + 1;
+        end
         prior = fault_inj.retry_jobs;
         blocked_before = load_blocked;
         flipped = 0;
@@ -236,7 +246,7 @@
           mnt_report::error($sformatf("%s: load upset %s ended wrong", l.name, text));
 
         // slot 33 moved to slot 1 lies outside the load's slots, so its rows must not be written
-        if (i == 0)
+        if (i == 0 && !request)
           mnt_report::check(load_blocked > blocked_before, $sformatf(
                             "%s: the commit moved out of the load's slots was written", l.name));
         if (code_of(l) != CODE_OK) hang_next();
@@ -263,7 +273,8 @@
 
     task test_upset(string name);
       case (name)
-        "upset_wgt": test_upset_wgt();
+        "upset_wgt": test_upset_wgt(0);
+        "upset_wgt_req": test_upset_wgt(1);
         default: mnt_report::error($sformatf("unknown upset test %s", name));
       endcase
     endtask
