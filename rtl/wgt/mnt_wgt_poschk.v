@@ -71,12 +71,12 @@ module mnt_wgt_poschk #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_slot_q <= {SLOT_W{1'b0}};
-      end_slot_q <= {SLOT_W{1'b0}};
-      end_addr_q <= {ADDR_W{1'b0}};
+      end_slot_q   <= {SLOT_W{1'b0}};
+      end_addr_q   <= {ADDR_W{1'b0}};
     end else begin
       if (start_i) begin
         first_slot_q <= first_slot_i;
-        end_slot_q <= first_slot_i + passes_i[SLOT_W-1:0];
+        end_slot_q   <= first_slot_i + passes_i[SLOT_W-1:0];
       end
       if (addr_load_i) begin
         end_addr_q <= base_i + {{(ADDR_W - SLOT_END_W - 2 * LOG_N) {1'b0}}, end_offset,
