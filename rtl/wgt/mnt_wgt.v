@@ -98,6 +98,7 @@ module mnt_wgt #(
   reg load_open_q;
   wire pos_fault;
   wire commit_ok;
+  wire req_ok;
 
   // dma requests
   reg [ADDR_W-1:0] req_addr_q;
@@ -190,10 +191,13 @@ module mnt_wgt #(
   // would take the next load's done as its own
   assign wgt_cmd_load_ready_o = (load_state_q == LOAD_IDLE) &&
       (!load_open_q || wgt_cmd_load_done_o);
-  assign wgt_dma_rd_valid_o = (load_state_q == LOAD_RUN) && (req_left_q != {BEATS_W{1'b0}}) &&
-      req_room && !cmd_abort_i;
-  assign wgt_dma_rd_addr_o = req_addr_q;
-  assign wgt_dma_rd_len_o = req_beats[3:0] - 4'd1;
+
+  wire req_want = (load_state_q == LOAD_RUN) && (req_left_q != {BEATS_W{1'b0}}) && req_room &&
+      !cmd_abort_i;
+
+  assign wgt_dma_rd_valid_o = req_want && req_ok;
+  assign wgt_dma_rd_addr_o  = req_addr_q;
+  assign wgt_dma_rd_len_o   = req_beats[3:0] - 4'd1;
 
   // builder pipeline and commit
   wire commit;
@@ -617,7 +621,7 @@ module mnt_wgt #(
       .passes_i     (cmd_cfg_passes_i),
       .addr_load_i  (load_state_q == LOAD_ADDR),
       .base_i       (cmd_cfg_wgt_base_i),
-      .req_fire_i   (req_fire),
+      .req_fire_i   (req_fire || (req_want && !req_ok)),
       .req_addr_i   (req_addr_q),
       .req_left_i   (req_left_q),
       .commit_i     (commit),
@@ -631,6 +635,7 @@ module mnt_wgt #(
       .land_commit_i(commit_ptr_q),
       .pipe_valid_i ({beat_v_s3, beat_v_s2, beat_v_s1}),
       .feed_odd_i   (land_odd_s1),
+      .req_ok_o     (req_ok),
       .commit_ok_o  (commit_ok),
       .fault_o      (pos_fault)
   );

@@ -28,6 +28,7 @@ module mnt_wgt_poschk #(
     input wire [2:0] pipe_valid_i,
     input wire       feed_odd_i,
 
+    output wire req_ok_o,
     output wire commit_ok_o,
     output wire fault_o
 );
@@ -43,6 +44,7 @@ module mnt_wgt_poschk #(
   reg [KG_W-1:0] kgroup_q;
   reg mul_q;
   reg [OFFSET_W-1:0] offset_q;
+  reg [ADDR_W-1:0] start_addr_q;
   reg [ADDR_W-1:0] end_addr_q;
   reg fault_q;
 
@@ -72,6 +74,7 @@ module mnt_wgt_poschk #(
     if (!rst_ni) begin
       first_slot_q <= {SLOT_W{1'b0}};
       end_slot_q   <= {SLOT_W{1'b0}};
+      start_addr_q <= {ADDR_W{1'b0}};
       end_addr_q   <= {ADDR_W{1'b0}};
     end else begin
       if (start_i) begin
@@ -79,11 +82,18 @@ module mnt_wgt_poschk #(
         end_slot_q   <= first_slot_i + passes_i[SLOT_W-1:0];
       end
       if (addr_load_i) begin
+        start_addr_q <= base_i + {{(ADDR_W - OFFSET_W - 2 * LOG_N) {1'b0}}, offset_q,
+                                  {(2 * LOG_N) {1'b0}}};
         end_addr_q <= base_i + {{(ADDR_W - SLOT_END_W - 2 * LOG_N) {1'b0}}, end_offset,
                                 {(2 * LOG_N) {1'b0}}};
       end
     end
   end
+
+  // a request is offered only inside the load's own part of the weight blob and on a beat, so an
+  // upset address or count never reads another part of memory
+  wire req_in_range = (req_addr_i >= start_addr_q) && (req_addr_i < end_addr_q) &&
+      (req_addr_i[BEAT_SHIFT-1:0] == {BEAT_SHIFT{1'b0}});
 
   // the request address and the commit position both follow from the beats still to go
   wire [ADDR_W-1:0] req_end = req_addr_i + {{(ADDR_W - BEATS_W - BEAT_SHIFT) {1'b0}}, req_left_i,
@@ -91,7 +101,7 @@ module mnt_wgt_poschk #(
   wire [LOG_N-1:0] row_end = commit_row_i + commit_left_i[LOG_N-1:0];
   wire [SLOT_W-1:0] slot_end = commit_slot_i + commit_left_i[LOG_N+:SLOT_W] +
       {{(SLOT_W - 1) {1'b0}}, (commit_row_i != {LOG_N{1'b0}})};
-  wire req_bad = req_fire_i && (req_end != end_addr_q);
+  wire req_bad = req_fire_i && ((req_end != end_addr_q) || !req_in_range);
   wire commit_bad = commit_i && ((row_end != {LOG_N{1'b0}}) || (slot_end != end_slot_q));
 
   // a commit outside the load's own slots would overwrite weights that a running tile reads, so
@@ -119,6 +129,7 @@ module mnt_wgt_poschk #(
     end
   end
 
+  assign req_ok_o = req_in_range;
   assign commit_ok_o = commit_in_range;
   assign fault_o = fault_q;
 
