@@ -687,7 +687,7 @@ module mnt_wgt #(
   assign wgt_cmd_load_done_o = load_done_q && load_open_q && (load_state_q == LOAD_IDLE) &&
       !pos_fault;
   assign wgt_idle_o = (load_state_q == LOAD_IDLE) && (pend_beats_q == {LAND_PTR_W{1'b0}}) &&
-      !load_done_q && !req_pend_q && !armed_q && !sh_rd_active_q && !sh_v_s1 && !sh_valid_q &&
+      !load_open_q && !load_done_q && !req_pend_q && !armed_q && !sh_rd_active_q && !sh_v_s1 && !sh_valid_q &&
       !rck_v_s1 && !rck_valid_q && !rowchk_busy && (fault_pend_q == 2'b00);
 
 endmodule
