@@ -157,7 +157,7 @@ Weight and parameter loads
 
 The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` keeps its own copy of the command's first slot and k-group and computes the load's end address with its own multiplier. It compares every request address, plus the bytes still to be requested, with that end address, and every commit position, plus the beats still to be committed, with the end slot. A request is offered to the DMA only while its address is beat-aligned and lies in the load's own part of the weight blob, from its own start address up to the end address, so an upset of the request address, the request count, the k-group or the offset never starts a burst in other memory. A request held back this way counts as a disagreement. The length is not bounded the same way, so an upset count can still let the last, shorter burst of a load run up to 15 beats past the end when P · N is not a multiple of 16. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags), and it checks that the landing half selected for the first builder stage is that of the beat before the feed pointer.
 
-A commit whose slot register lies outside the load's own slots (s to s + P − 1 modulo 64) writes neither the weight store nor the filter store. The compare is made on the register that addresses the stores, in the cycle of the write, so a misplaced commit never changes a slot that a running tile reads. Any disagreement of the position check, a blocked commit included, pulses ``wgt_acc_fault`` for both banks, one bank in the cycle after the disagreement and the other one cycle later, so the tiles in flight end with the verdict CHECKER and are retried. The disagreement also keeps the load from reporting done. A load that has ended without its done holds ``wgt_cmd_load_ready`` low until the layer aborts, because the command processor would otherwise take the next load's done as that of the failed load. The k-group therefore never becomes resident, and the layer ends through the stall bound. The load state leaves idle only while a command is open, rows are committed only in the run state, and ``wgt_cmd_load_done`` is given only for an open command from the idle state.
+A commit whose slot register lies outside the load's own slots (s to s + P − 1 modulo 64) writes neither the weight store nor the filter store. The compare is made on the register that addresses the stores, in the cycle of the write, so a misplaced commit never changes a slot that a running tile reads. Any disagreement of the position check, a blocked commit included, pulses ``wgt_acc_fault`` for both banks, one bank in the cycle after the disagreement and the other one cycle later, so the tiles in flight end with the verdict CHECKER and are retried. The disagreement also keeps the load from reporting done. A load that has ended without its done holds ``wgt_cmd_load_ready`` low until the layer aborts, because the command processor would otherwise take the next load's done as that of the failed load. The k-group therefore never becomes resident, and the layer ends as UNCORRECTABLE, on a second CHECKER verdict while the disagreement lasts or otherwise through the stall bound. The load state leaves idle only while a command is open, rows are committed only in the run state, and ``wgt_cmd_load_done`` is given only for an open command from the idle state.
 
 Tile jobs
 ~~~~~~~~~
