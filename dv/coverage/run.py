@@ -34,6 +34,11 @@ def size_of(test):
     return None
 
 
+# these tests deposit upsets into registers with an asynchronous reset, which Verilator refuses,
+# so in its build they would run without their upsets
+DEPOSIT_TESTS = ("+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req")
+
+
 def select(tests):
     """Top-level entries at N = 8 and every unit testbench entry."""
     chosen, skipped = [], []
@@ -42,6 +47,9 @@ def select(tests):
             continue
         if test["known"] is not None:
             skipped.append((test, f"known issue: {test['known']}"))
+            continue
+        if any(plusarg in DEPOSIT_TESTS for plusarg in test["plusargs"]):
+            skipped.append((test, "deposits upsets that Verilator cannot make; run in the simulator only"))
             continue
         chosen.append(test)
     return chosen, skipped

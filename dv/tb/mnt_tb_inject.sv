@@ -402,6 +402,14 @@ module mnt_tb_inject #(
   localparam int LOAD_KGROUP = 8;
   localparam int LOAD_OFFSET = 9;
 
+  // Verilator refuses these writes into registers with an asynchronous reset, so there no
+  // field is flipped
+`ifdef VERILATOR
+  `define MNT_LOAD(target) \
+    begin \
+      bits = $bits(target); \
+    end
+`else
   `define MNT_LOAD(target) \
     begin \
       bits = $bits(target); \
@@ -414,6 +422,7 @@ module mnt_tb_inject #(
         ok = 1'b1; \
       end \
     end
+`endif
 
   function automatic int load_width(int field);
     case (field)
