@@ -249,8 +249,8 @@ module mnt_tb_inject #(
     end
 
   // old and now list the walk register first and the output stage last
-  // Verilator refuses these writes into registers with an asynchronous reset, so there the task
-  // flips nothing and returns old equal to now
+  // these writes into registers with an asynchronous reset are refused by Verilator, so there the
+  // task flips nothing and returns old equal to now
   task automatic feed_flip(int field, bit whole, output logic [4:0] old, output logic [4:0] now);
     old = '0;
     now = '0;
@@ -402,7 +402,7 @@ module mnt_tb_inject #(
   localparam int LOAD_KGROUP = 8;
   localparam int LOAD_OFFSET = 9;
 
-  // Verilator refuses these writes into registers with an asynchronous reset, so there no
+  // these writes into registers with an asynchronous reset are refused by Verilator, so there no
   // field is flipped
 `ifdef VERILATOR
   `define MNT_LOAD(target) \
