@@ -10,6 +10,7 @@ rtl/cmd/mnt_cmd_desc.v
 rtl/cmd/mnt_cmd_errlog.v
 rtl/cmd/mnt_cmd_queue.v
 rtl/cmd/mnt_cmd_retry.v
+rtl/cmd/mnt_cmd_nest.v
 rtl/cmd/mnt_cmd_sched.v
 rtl/dma/mnt_dma.v
 rtl/dma/mnt_dma_rd.v

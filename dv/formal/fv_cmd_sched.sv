@@ -456,6 +456,7 @@ module fv_cmd_sched (
   // reference of the progress bounds: the age of each fed tile without a verdict, and the
   // length of the current stretch without a pass start, a verdict or bus activity
   logic [1:0] tile_armed_q;
+  logic tile_older_q;
   logic [3:0] tile_age_q[2];
   logic [1:0] tile_expired_q;
   logic [3:0] stall_run_q;
@@ -468,9 +469,17 @@ module fv_cmd_sched (
   logic [1:0] bound_age_q;
   logic [1:0] settle_q;
 
+  // a tile that stays armed through this cycle
+  wire [1:0] tile_stays;
+  for (genvar b = 0; b < 2; b++) begin : g_stays
+    assign tile_stays[b] = !layer_start && !abort_i && tile_armed_q[b] && !(vrd_take && vrd_bank == b) &&
+        tile_age_q[b] != 4'(TILE_LIMIT);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tile_armed_q <= '0;
+      tile_older_q <= 1'b0;
       tile_expired_q <= '0;
       tile_age_q[0] <= '0;
       tile_age_q[1] <= '0;
@@ -494,6 +503,7 @@ module fv_cmd_sched (
           tile_age_q[b] <= tile_age_q[b] + 1'b1;
         end
       end
+      if (fed_i && !tile_stays[!fed_bank_i]) tile_older_q <= fed_bank_i;
       stall_run_q <= (stall_run >= 4'(STALL_LIMIT)) ? 4'd0 : stall_run;
       stall_due_q <= stall_run == 4'(STALL_LIMIT);
       if (bound_passed) log_owed_q <= 1'b1;
@@ -505,8 +515,18 @@ module fv_cmd_sched (
     end
   end
 
+  // a verdict comes only for a tile that has been fed completely and is the older one fed
+  always_comb begin
+    if (vrd_valid_i && !abort_i) begin
+      assume (tile_armed_q[vrd_bank] && (!tile_armed_q[!vrd_bank] || tile_older_q == vrd_bank));
+    end
+  end
+
   always_comb begin
     if (!init_q) begin
+      // own record checks never fire in a fault-free run
+      no_check_fault: assert (!dut.u_sched.check_fault_q && !dut.u_bank.check_seen_q);
+
       // a bound is passed exactly when its count is reached, never while verdicts come in time
       bound_tile: assert (dut.tile_pass == tile_expired_q);
       bound_stall: assert (dut.stall_pass == stall_due_q);
@@ -653,6 +673,16 @@ module fv_cmd_sched (
                             dut.u_bound.live_q == started_q);
       helper_log_owed: assert (dut.u_bank.tmo_wait_q == log_owed_q);
       helper_bound_age: assert (bound_age_q == 0 || abort_q || bound_age_q == 2'd1);
+      helper_older: assert (!(&tile_armed_q) || dut.u_bound.tile_older_q == tile_older_q);
+      helper_accept: assert (!(seen_q && !abort_q) || dut.u_bank.vrd_accept_s1);
+      helper_parity: assert (dut.u_bank.bank_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
+                             dut.u_bank.bank_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
+      helper_check: assert (!dut.u_bank.tmo_wait_q || !dut.u_bank.tmo_check_q);
+      helper_nest: assert (dut.u_sched.iss_group == dut.u_sched.copy_group && dut.u_sched.iss_tile == dut.u_sched.copy_tile &&
+                           dut.u_sched.iss_index == dut.u_sched.copy_index && dut.u_sched.iss_oy == dut.u_sched.copy_oy &&
+                           dut.u_sched.iss_ox == dut.u_sched.copy_ox);
+      helper_written: assert (dut.u_sched.ctx_written_q[0] == dut.u_sched.ctx_written_copy_q[0] &&
+                              dut.u_sched.ctx_written_q[1] == dut.u_sched.ctx_written_copy_q[1]);
     end
   end
   // every tile of a k-group is unissued, held in a record or written, and a k-group with a
@@ -681,8 +711,8 @@ module fv_cmd_sched (
   always_comb begin
     if (!init_q) begin
       helper_group_range: assert (live_tiles(9'd0, 1'b1) == 0);
-      helper_issue_range: assert (dut.u_sched.iss_tile_q <= tiles_last_q && dut.u_sched.iss_group_q <= cfg_kg_q &&
-                                  (dut.u_sched.iss_group_q != cfg_kg_q || dut.u_sched.iss_tile_q == 0));
+      helper_issue_range: assert (dut.u_sched.iss_tile <= tiles_last_q && dut.u_sched.iss_group <= cfg_kg_q &&
+                                  (dut.u_sched.iss_group != cfg_kg_q || dut.u_sched.iss_tile == 0));
     end
   end
 
@@ -691,8 +721,8 @@ module fv_cmd_sched (
     wire resident = dut.u_sched.ctx_used_q[ctx] && dut.u_sched.ctx_group_q[ctx] == 9'(g);
     wire loaded = resident && dut.u_sched.ctx_wgt_q[ctx] && dut.u_sched.ctx_param_q[ctx];
     wire [4:0] live = live_tiles(9'(g), 1'b0);
-    wire [3:0] unissued = (dut.u_sched.iss_group_q > 9'(g)) ? 4'd0 :
-        (dut.u_sched.iss_group_q == 9'(g)) ? 4'(tiles_last_q) + 4'd1 - 4'(dut.u_sched.iss_tile_q) :
+    wire [3:0] unissued = (dut.u_sched.iss_group > 9'(g)) ? 4'd0 :
+        (dut.u_sched.iss_group == 9'(g)) ? 4'(tiles_last_q) + 4'd1 - 4'(dut.u_sched.iss_tile) :
         4'(tiles_last_q) + 4'd1;
     always_comb begin
       if (!init_q && started_q && 9'(g) < cfg_kg_q) begin
@@ -700,7 +730,7 @@ module fv_cmd_sched (
                                     14'(dut.u_sched.ctx_written_q[ctx]) + 14'(live) + 14'(unissued) <=
                                     14'(tiles_last_q) + 14'd1));
         helper_group_resident: assert (live == 0 || loaded);
-        helper_group_issue: assert (!(dut.u_sched.iss_group_q == 9'(g) && dut.u_sched.iss_tile_q != 0) || loaded);
+        helper_group_issue: assert (!(dut.u_sched.iss_group == 9'(g) && dut.u_sched.iss_tile != 0) || loaded);
       end
     end
   end

@@ -89,8 +89,11 @@ module fv_cmd_sched_units #(
   wire retry_pending;
   wire retry_push;
   wire [TILE_W-1:0] retry_entry;
+  wire [1:0] tile_armed;
+  wire tile_older;
   wire [1:0] tile_pass;
   wire stall_pass;
+  wire check_fault;
   wire vrd_take = acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o;
 
   mnt_cmd_sched #(
@@ -140,7 +143,8 @@ module fv_cmd_sched_units #(
       .issue_retry_o           (issue_retry),
       .issue_entry_o           (issue_entry),
       .done_o                  (issue_done),
-      .retried_o               (retried_o)
+      .retried_o               (retried_o),
+      .check_fault_o           (check_fault)
   );
 
   mnt_cmd_bank #(
@@ -176,8 +180,11 @@ module fv_cmd_sched_units #(
       .out_cmd_written_i          (out_cmd_written_i),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
+      .tile_armed_i                (tile_armed),
+      .tile_older_i                (tile_older),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
+      .check_fault_i              (check_fault),
       .bank_free_o                (bank_free),
       .retry_valid_o              (retry_valid),
       .retry_pending_o            (retry_pending),
@@ -216,6 +223,8 @@ module fv_cmd_sched_units #(
       .vrd_bank_i             (acc_cmd_vrd_bank_i),
       .pass_start_i           (pass_start_i),
       .bus_busy_i             (bus_busy_i),
+      .tile_armed_o            (tile_armed),
+      .tile_older_o            (tile_older),
       .tile_pass_o            (tile_pass),
       .stall_pass_o           (stall_pass)
   );

@@ -68,6 +68,8 @@ module sim_cmd_sched;
   logic job_bank;
   logic job_retry;
   logic vrd_valid = 1'b0;
+  logic fed = 1'b0;
+  logic fed_bank = 1'b0;
   logic vrd_ready;
   logic vrd_bank = 1'b0;
   logic [2:0] vrd_kind = '0;
@@ -134,8 +136,8 @@ module sim_cmd_sched;
       .cmd_act_job_pixels_o       (job_pixels),
       .cmd_act_job_bank_o         (job_bank),
       .cmd_act_job_retry_o        (job_retry),
-      .act_cmd_tile_fed_i         (1'b0),
-      .act_cmd_tile_fed_bank_i    (1'b0),
+      .act_cmd_tile_fed_i         (fed),
+      .act_cmd_tile_fed_bank_i    (fed_bank),
       .pass_start_i               (1'b0),
       .bus_busy_i                 (1'b1),
       .acc_cmd_vrd_valid_i        (vrd_valid),
@@ -199,18 +201,30 @@ module sim_cmd_sched;
     param_open <= layer_end ? 0 : param_open + int'(param_valid && param_ready) - int'(param_done);
   end
 
-  // feeder and accumulator: one verdict per taken job, in job order, none under abort
+  // feeder and accumulator: one verdict per taken job, in job order, after the job's last pixel,
+  // none under abort
   logic feed_q[$];
+  bit head_fed;
   int vrd_delay = 0;
   always_ff @(posedge clk) begin
     job_ready <= $urandom_range(3) != 0;
+    fed <= 1'b0;
     if (!rst_n || abort || layer_end) begin
       feed_q = {};
+      head_fed = 1'b0;
       vrd_valid <= 1'b0;
     end else begin
-      if (vrd_take) void'(feed_q.pop_front());
+      if (vrd_take) begin
+        void'(feed_q.pop_front());
+        head_fed = 1'b0;
+      end
       if (job_take) feed_q.push_back(job_bank);
-      if (!vrd_valid || vrd_ready) begin
+      if (vrd_ready) vrd_valid <= 1'b0;
+      if (feed_q.size() != 0 && !head_fed) begin
+        fed <= 1'b1;
+        fed_bank <= feed_q[0];
+        head_fed = 1'b1;
+      end else if (!vrd_valid || vrd_ready) begin
         vrd_valid <= 1'b0;
         if (feed_q.size() != 0 && vrd_delay == 0) begin
           vrd_valid <= 1'b1;

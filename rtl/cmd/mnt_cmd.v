@@ -277,8 +277,11 @@ module mnt_cmd (
   wire vrd_take = acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o;
   wire bus_busy = axi_arvalid_i || axi_rvalid_i || axi_awvalid_i || axi_wvalid_i || axi_bvalid_i ||
       !dma_idle_i;
+  wire [1:0] tile_armed;
+  wire tile_older;
   wire [1:0] tile_pass;
   wire stall_pass;
+  wire check_fault;
 
   // error log
   wire log_push;
@@ -469,7 +472,8 @@ module mnt_cmd (
       .issue_retry_o           (issue_retry),
       .issue_entry_o           (issue_entry),
       .done_o                  (issue_done),
-      .retried_o               (sched_retried)
+      .retried_o               (sched_retried),
+      .check_fault_o           (check_fault)
   );
 
   mnt_cmd_bank #(
@@ -505,8 +509,11 @@ module mnt_cmd (
       .out_cmd_written_i          (out_cmd_written_i),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
+      .tile_armed_i               (tile_armed),
+      .tile_older_i               (tile_older),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
+      .check_fault_i              (check_fault),
       .bank_free_o                (bank_free),
       .retry_valid_o              (retry_valid),
       .retry_pending_o            (retry_pending),
@@ -544,6 +551,8 @@ module mnt_cmd (
       .vrd_bank_i             (acc_cmd_vrd_bank_i),
       .pass_start_i           (act_wgt_pass_start_i),
       .bus_busy_i             (bus_busy),
+      .tile_armed_o           (tile_armed),
+      .tile_older_o           (tile_older),
       .tile_pass_o            (tile_pass),
       .stall_pass_o           (stall_pass)
   );

@@ -29,8 +29,11 @@ module mnt_cmd_bank (
     out_cmd_written_i,
     out_cmd_drain_fault_i,
     out_cmd_drain_fault_pixel_i,
+    tile_armed_i,
+    tile_older_i,
     tile_pass_i,
     stall_pass_i,
+    check_fault_i,
     bank_free_o,
     retry_valid_o,
     retry_pending_o,
@@ -65,6 +68,7 @@ module mnt_cmd_bank (
   localparam [ACC_W-1:0] DRAIN_SYNDROME = 1 << CHK_SRC_DRAIN;
   localparam [ACC_W-1:0] TILE_SYNDROME = 1 << TMO_SRC_TILE;
   localparam [ACC_W-1:0] STALL_SYNDROME = 1 << TMO_SRC_STALL;
+  localparam [ACC_W-1:0] CHECK_SYNDROME = 1 << CHK_SRC_SCHED;
 
   // bank owners
   localparam [1:0] BANK_FREE = 2'd0;
@@ -107,8 +111,11 @@ module mnt_cmd_bank (
   input wire out_cmd_drain_fault_i;
   input wire [PIX_W-1:0] out_cmd_drain_fault_pixel_i;
 
+  input wire [BANKS-1:0] tile_armed_i;
+  input wire tile_older_i;
   input wire [BANKS-1:0] tile_pass_i;
   input wire stall_pass_i;
+  input wire check_fault_i;
 
   output wire [BANKS-1:0] bank_free_o;
   output wire retry_valid_o;
@@ -137,6 +144,7 @@ module mnt_cmd_bank (
 
   // bank table
   reg [1:0] bank_state_q[0:BANKS-1];
+  reg [BANKS-1:0] bank_parity_q;
   reg [KG_W-1:0] bank_group_q[0:BANKS-1];
   reg [TILE_LOW_W-1:0] bank_tile_q[0:BANKS-1];
   reg [LAYER_TILE_W-1:0] bank_index_q[0:BANKS-1];
@@ -182,6 +190,7 @@ module mnt_cmd_bank (
 
   // verdict stage
   reg vrd_valid_s1;
+  reg vrd_accept_s1;
   reg vrd_bank_s1;
   reg [VRD_W-1:0] vrd_kind_s1;
   reg [LOG_N-1:0] vrd_lane_s1;
@@ -197,14 +206,20 @@ module mnt_cmd_bank (
   reg tmo_bank_q;
   reg tmo_tile_q;
   reg tmo_stall_q;
+  reg tmo_check_q;
+
+  // own record check, reported once per layer
+  reg check_seen_q;
 
   // verdict handling, a verdict taken under abort is logged and dropped
   wire vrd_take = acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o;
   wire vrd_fail = vrd_kind_s1 >= VRD_UNCORR;
   wire vrd_second = bank_retry_q[vrd_bank_s1];
-  wire vrd_keep = vrd_valid_s1 && !abort_i && !vrd_fail;
-  wire vrd_retry = vrd_valid_s1 && !abort_i && vrd_fail && !vrd_second;
-  wire vrd_uncorr = vrd_valid_s1 && !abort_i && vrd_fail && vrd_second;
+  wire vrd_act = vrd_valid_s1 && (vrd_accept_s1 || abort_i);
+  wire vrd_keep = vrd_act && !abort_i && !vrd_fail;
+  wire vrd_retry = vrd_act && !abort_i && vrd_fail && !vrd_second;
+  wire vrd_uncorr = vrd_act && !abort_i && vrd_fail && vrd_second;
+  wire vrd_reject = vrd_valid_s1 && !vrd_accept_s1 && !abort_i;
 
   // a drain fault is a failing verdict of a tile that has left its bank
   wire drain_fault = complete_fault_s2 && !abort_i;
@@ -213,24 +228,41 @@ module mnt_cmd_bank (
   wire retry_push = vrd_retry || drain_retry;
 
   // a passed bound names its own bank, the stall bound the oldest tile still being fed
+  wire [BANKS-1:0] state_good;
+  assign state_good[0] = bank_parity_q[0] == ^bank_state_q[0];
+  assign state_good[1] = bank_parity_q[1] == ^bank_state_q[1];
   wire [BANKS-1:0] feeding;
-  assign feeding[0] = bank_state_q[0] == BANK_FEED;
-  assign feeding[1] = bank_state_q[1] == BANK_FEED;
+  assign feeding[0] = state_good[0] && (bank_state_q[0] == BANK_FEED);
+  assign feeding[1] = state_good[1] && (bank_state_q[1] == BANK_FEED);
+  wire [BANKS-1:0] kept;
+  assign kept[0] = state_good[0] && (bank_state_q[0] == BANK_DRAIN);
+  assign kept[1] = state_good[1] && (bank_state_q[1] == BANK_DRAIN);
   wire oldest = (&feeding) ? !last_issue_q : feeding[1];
   wire tile_pass = |tile_pass_i;
   wire tmo = (tile_pass || stall_pass_i) && !abort_i;
   wire tmo_bank = (tile_pass && !(&tile_pass_i)) ? tile_pass_i[1] : oldest;
   wire tmo_tile = tile_pass || (|feeding);
 
-  assign bank_free_o[0] = bank_state_q[0] == BANK_FREE;
-  assign bank_free_o[1] = bank_state_q[1] == BANK_FREE;
+  assign bank_free_o[0] = state_good[0] && (bank_state_q[0] == BANK_FREE);
+  assign bank_free_o[1] = state_good[1] && (bank_state_q[1] == BANK_FREE);
+
+  // a verdict is taken for its bank only when that tile has been fed completely, is still being
+  // fed in the table and is the older of the fed tiles, because only that tile can be decided
+  wire vrd_bank = acc_cmd_vrd_bank_i;
+  wire vrd_accept = tile_armed_i[vrd_bank] && feeding[vrd_bank] &&
+      (!tile_armed_i[!vrd_bank] || (tile_older_i == vrd_bank));
+
+  // the bank table and the drain register must agree, a flipped state never starts a drain
+  wire table_bad = !(&state_good) || (drain_wait_q && !kept[drain_wait_bank_q]) ||
+      (cmd_out_drain_valid_o && !kept[cmd_out_drain_bank_o]);
+  wire check = (vrd_reject || table_bad || check_fault_i) && !abort_i && !check_seen_q;
 
   // a verdict waits while a drain fault is about to be acted on, never under abort
   assign cmd_acc_vrd_ready_o = abort_i || !complete_fault_s1;
 
   // drain issue in verdict order
   wire drain_open = !cmd_out_drain_valid_o || out_cmd_drain_ready_i;
-  wire drain_go = drain_open && issue_ok && drain_wait_q && !drain_full;
+  wire drain_go = drain_open && issue_ok && drain_wait_q && kept[drain_wait_bank_q] && !drain_full;
   wire drain_take = cmd_out_drain_valid_o && out_cmd_drain_ready_i;
   wire drain_head = drain_wait_bank_q;
 
@@ -312,26 +344,32 @@ module mnt_cmd_bank (
   // bank owners, every event below needs a different current owner
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bank_parity_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_state_q[i] <= BANK_FREE;
       end
     end else if (clear) begin
+      bank_parity_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_state_q[i] <= BANK_FREE;
       end
     end else begin
       for (i = 0; i < BANKS; i = i + 1) begin
         if (issue_i && (issue_bank_i == i[0])) begin
-          bank_state_q[i] <= BANK_FEED;
+          bank_state_q[i]  <= BANK_FEED;
+          bank_parity_q[i] <= ^BANK_FEED;
         end
-        if (vrd_valid_s1 && (vrd_bank_s1 == i[0])) begin
-          bank_state_q[i] <= vrd_keep ? BANK_DRAIN : BANK_FREE;
+        if (vrd_act && (vrd_bank_s1 == i[0])) begin
+          bank_state_q[i]  <= vrd_keep ? BANK_DRAIN : BANK_FREE;
+          bank_parity_q[i] <= vrd_keep ? ^BANK_DRAIN : ^BANK_FREE;
         end
         if (drain_take && (cmd_out_drain_bank_o == i[0])) begin
-          bank_state_q[i] <= BANK_OUT;
+          bank_state_q[i]  <= BANK_OUT;
+          bank_parity_q[i] <= ^BANK_OUT;
         end
         if (out_cmd_bank_free_i && (out_cmd_bank_free_bank_i == i[0])) begin
-          bank_state_q[i] <= BANK_FREE;
+          bank_state_q[i]  <= BANK_FREE;
+          bank_parity_q[i] <= ^BANK_FREE;
         end
       end
     end
@@ -372,6 +410,7 @@ module mnt_cmd_bank (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vrd_valid_s1 <= 1'b0;
+      vrd_accept_s1 <= 1'b0;
       vrd_bank_s1 <= 1'b0;
       vrd_kind_s1 <= VRD_CLEAN;
       vrd_lane_s1 <= {LOG_N{1'b0}};
@@ -380,6 +419,7 @@ module mnt_cmd_bank (
     end else begin
       vrd_valid_s1 <= vrd_take;
       if (vrd_take) begin
+        vrd_accept_s1 <= vrd_accept;
         vrd_bank_s1 <= acc_cmd_vrd_bank_i;
         vrd_kind_s1 <= acc_cmd_vrd_kind_i;
         vrd_lane_s1 <= acc_cmd_vrd_lane_i;
@@ -429,22 +469,27 @@ module mnt_cmd_bank (
 
   // error-log entry for every non-clean verdict, every second-attempt verdict and every drain
   // fault, which never meet in one cycle, and for a passed bound in the next cycle without them
-  wire vrd_push = vrd_valid_s1 && ((vrd_kind_s1 != VRD_CLEAN) || vrd_second);
+  wire vrd_push = vrd_act && ((vrd_kind_s1 != VRD_CLEAN) || vrd_second);
   wire tmo_push = tmo_wait_q && !vrd_push && !drain_fault;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tmo_wait_q  <= 1'b0;
-      tmo_bank_q  <= 1'b0;
-      tmo_tile_q  <= 1'b0;
-      tmo_stall_q <= 1'b0;
+      tmo_wait_q   <= 1'b0;
+      tmo_bank_q   <= 1'b0;
+      tmo_tile_q   <= 1'b0;
+      tmo_stall_q  <= 1'b0;
+      tmo_check_q  <= 1'b0;
+      check_seen_q <= 1'b0;
     end else if (layer_start_i) begin
-      tmo_wait_q <= 1'b0;
-    end else if (tmo) begin
-      tmo_wait_q  <= 1'b1;
-      tmo_bank_q  <= tmo_bank;
-      tmo_tile_q  <= tmo_tile;
-      tmo_stall_q <= !tile_pass;
+      tmo_wait_q   <= 1'b0;
+      check_seen_q <= 1'b0;
+    end else if (tmo || check) begin
+      tmo_wait_q   <= 1'b1;
+      tmo_bank_q   <= tmo_bank;
+      tmo_tile_q   <= tmo_tile && tmo;
+      tmo_stall_q  <= !tile_pass;
+      tmo_check_q  <= !tmo;
+      check_seen_q <= check_seen_q || check;
     end else if (tmo_push) begin
       tmo_wait_q <= 1'b0;
     end
@@ -456,11 +501,13 @@ module mnt_cmd_bank (
   wire [KG_W-1:0] bank_group = log_has_tile ? bank_group_q[log_bank] : {KG_W{1'b0}};
   wire [TILE_LOW_W-1:0] bank_tile = log_has_tile ? bank_tile_q[log_bank] : {TILE_LOW_W{1'b0}};
   wire [LAYER_TILE_W-1:0] bank_index = log_has_tile ? bank_index_q[log_bank] : {LAYER_TILE_W{1'b0}};
-  wire bank_second = log_has_tile && bank_retry_q[log_bank];
+  wire bank_second = (log_has_tile && bank_retry_q[log_bank]) || (tmo_push && tmo_check_q);
   wire [LOG_N-1:0] bank_lane = tmo_push ? {LOG_N{1'b0}} : vrd_lane_s1;
   wire [PIX_W-1:0] bank_pixel = tmo_push ? {PIX_W{1'b0}} : vrd_pixel_s1;
-  wire [VRD_W-1:0] bank_kind = tmo_push ? VRD_TIMEOUT : vrd_kind_s1;
-  wire [ACC_W-1:0] tmo_syndrome = tmo_stall_q ? STALL_SYNDROME : TILE_SYNDROME;
+  wire [VRD_W-1:0] tmo_kind = tmo_check_q ? VRD_CHECKER : VRD_TIMEOUT;
+  wire [VRD_W-1:0] bank_kind = tmo_push ? tmo_kind : vrd_kind_s1;
+  wire [ACC_W-1:0] bound_syndrome = tmo_stall_q ? STALL_SYNDROME : TILE_SYNDROME;
+  wire [ACC_W-1:0] tmo_syndrome = tmo_check_q ? CHECK_SYNDROME : bound_syndrome;
   wire [ACC_W-1:0] bank_syndrome = tmo_push ? tmo_syndrome : vrd_syndrome_s1;
 
   wire [KG_W-1:0] log_group = drain_fault ? done_group : bank_group;
@@ -478,7 +525,7 @@ module mnt_cmd_bank (
 
   // a non-clean tile counts as corrected once it is written
   assign corrected_o = complete_written_s2 && done_noclean;
-  assign fail_o = vrd_uncorr || drain_uncorr || tmo;
+  assign fail_o = vrd_uncorr || drain_uncorr || tmo || check;
   assign quiet_o = !vrd_valid_s1 && !complete_s1 && !complete_s2 && !tmo_wait_q;
   assign idle_o = (&bank_free_o) && !drain_wait_q && !cmd_out_drain_valid_o && drain_empty &&
       !retry_pending_o;

@@ -11,6 +11,8 @@ module mnt_cmd_bound (
     vrd_bank_i,
     pass_start_i,
     bus_busy_i,
+    tile_armed_o,
+    tile_older_o,
     tile_pass_o,
     stall_pass_o
 );
@@ -51,6 +53,8 @@ module mnt_cmd_bound (
   input wire pass_start_i;
   input wire bus_busy_i;
 
+  output wire [BANKS-1:0] tile_armed_o;
+  output wire tile_older_o;
   output wire [BANKS-1:0] tile_pass_o;
   output wire stall_pass_o;
 
@@ -62,15 +66,18 @@ module mnt_cmd_bound (
   reg [BANKS-1:0] tile_armed_q;
   reg [TILE_CNT_W-1:0] tile_count_q[0:BANKS-1];
   reg [BANKS-1:0] tile_pass_q;
+  reg tile_older_q;
 
   reg [BANKS-1:0] tile_fed;
   reg [BANKS-1:0] tile_vrd;
   reg [BANKS-1:0] tile_due;
+  reg [BANKS-1:0] tile_stays;
   always @(*) begin
     for (i = 0; i < BANKS; i = i + 1) begin
-      tile_fed[i] = act_cmd_tile_fed_i && (act_cmd_tile_fed_bank_i == i[0]);
-      tile_vrd[i] = vrd_take_i && (vrd_bank_i == i[0]);
-      tile_due[i] = tile_armed_q[i] && (tile_count_q[i] == TILE_LAST) && !tile_vrd[i];
+      tile_fed[i]   = act_cmd_tile_fed_i && (act_cmd_tile_fed_bank_i == i[0]);
+      tile_vrd[i]   = vrd_take_i && (vrd_bank_i == i[0]);
+      tile_due[i]   = tile_armed_q[i] && (tile_count_q[i] == TILE_LAST) && !tile_vrd[i];
+      tile_stays[i] = tile_armed_q[i] && !tile_vrd[i] && !tile_due[i];
     end
   end
 
@@ -96,6 +103,17 @@ module mnt_cmd_bound (
           tile_count_q[i] <= tile_count_q[i] + TILE_ONE;
         end
       end
+    end
+  end
+
+  // bank fed first among the armed ones, whose verdict is the next one due
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_older_q <= 1'b0;
+    end else if (tile_fed[0] && !tile_stays[1]) begin
+      tile_older_q <= 1'b0;
+    end else if (tile_fed[1] && !tile_stays[0]) begin
+      tile_older_q <= 1'b1;
     end
   end
 
@@ -132,6 +150,8 @@ module mnt_cmd_bound (
     end
   end
 
+  assign tile_armed_o = tile_armed_q;
+  assign tile_older_o = tile_older_q;
   assign tile_pass_o  = tile_pass_q;
   assign stall_pass_o = stall_pass_q;
 

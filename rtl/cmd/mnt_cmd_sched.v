@@ -43,7 +43,8 @@ module mnt_cmd_sched (
     issue_retry_o,
     issue_entry_o,
     done_o,
-    retried_o
+    retried_o,
+    check_fault_o
 );
 
   parameter integer N = 32;
@@ -117,6 +118,7 @@ module mnt_cmd_sched (
 
   output wire done_o;
   output wire retried_o;
+  output wire check_fault_o;
 
   integer i;
 
@@ -139,6 +141,7 @@ module mnt_cmd_sched (
   reg [BANKS-1:0] ctx_param_q;
   reg [KG_W-1:0] ctx_group_q[0:BANKS-1];
   reg [TILE_IDX_W-1:0] ctx_written_q[0:BANKS-1];
+  reg [TILE_IDX_W-1:0] ctx_written_copy_q[0:BANKS-1];
 
   // load sequence
   reg [KG_W-1:0] alloc_group_q;
@@ -149,12 +152,18 @@ module mnt_cmd_sched (
   reg [KG_W-1:0] released_q;
   reg done_q;
 
-  // next tile
-  reg [KG_W-1:0] iss_group_q;
-  reg [TILE_IDX_W-1:0] iss_tile_q;
-  reg [LAYER_TILE_W-1:0] iss_index_q;
-  reg [DIM_W-1:0] iss_oy_q;
-  reg [DIM_W-1:0] iss_ox_q;
+  // next tile, kept twice
+  wire [KG_W-1:0] iss_group;
+  wire [TILE_IDX_W-1:0] iss_tile;
+  wire [LAYER_TILE_W-1:0] iss_index;
+  wire [DIM_W-1:0] iss_oy;
+  wire [DIM_W-1:0] iss_ox;
+  wire [KG_W-1:0] copy_group;
+  wire [TILE_IDX_W-1:0] copy_tile;
+  wire [LAYER_TILE_W-1:0] copy_index;
+  wire [DIM_W-1:0] copy_oy;
+  wire [DIM_W-1:0] copy_ox;
+  reg check_fault_q;
 
   // head of the pending retries, tile and index only go on to the bank record
   wire [KG_W-1:0] retry_group;
@@ -190,7 +199,7 @@ module mnt_cmd_sched (
   // release after the last tile of a k-group is written, never before all of its tiles are
   // issued, so that an upset count can delay the release but never start the next load early
   wire written_ctx = out_cmd_written_kgroup_i[0];
-  wire written_issued = iss_group_q != ctx_group_q[written_ctx];
+  wire written_issued = iss_group != ctx_group_q[written_ctx];
   wire release_go = out_cmd_written_i && (ctx_written_q[written_ctx] == tiles_last_i) &&
       written_issued;
   wire [KG_W-1:0] released_next = released_q + 1'b1;
@@ -202,23 +211,16 @@ module mnt_cmd_sched (
       (ctx_group_q[retry_ctx] == retry_group);
 
   // tile issue
-  wire iss_ctx = iss_group_q[0];
-  wire iss_ready = (iss_group_q != cfg_kg_i) && ctx_used_q[iss_ctx] && ctx_wgt_q[iss_ctx] &&
-      ctx_param_q[iss_ctx] && (ctx_group_q[iss_ctx] == iss_group_q);
-  wire iss_last = iss_tile_q == tiles_last_i;
+  wire iss_ctx = iss_group[0];
+  wire iss_ready = (iss_group != cfg_kg_i) && ctx_used_q[iss_ctx] && ctx_wgt_q[iss_ctx] &&
+      ctx_param_q[iss_ctx] && (ctx_group_q[iss_ctx] == iss_group);
+  wire iss_last = iss_tile == tiles_last_i;
   wire [PIX_CNT_W-1:0] iss_pixels = iss_last ? last_pixels_i : FULL_PIXELS;
   wire pick = !bank_free_i[0];
   wire job_open = !cmd_act_job_valid_o || act_cmd_job_ready_i;
   wire job_ok = job_open && (|bank_free_i) && issue_ok;
   wire retry_go = job_ok && retry_valid_i && retry_resident;
   wire new_go = job_ok && !retry_pending_i && !retry_push_i && iss_ready;
-
-  // origin of the next tile, 8N pixels on in raster order
-  wire [DIM_W:0] ox_sum = {1'b0, iss_ox_q} + {1'b0, step_cols_i};
-  wire ox_wrap = ox_sum >= {1'b0, cfg_w_out_i};
-  wire [DIM_W-1:0] ox_next = ox_wrap ? (ox_sum[DIM_W-1:0] - cfg_w_out_i) : ox_sum[DIM_W-1:0];
-  wire [DIM_W-1:0] oy_next = iss_oy_q + {{(DIM_W - QUO_W) {1'b0}}, step_rows_i} +
-      {{(DIM_W - 1) {1'b0}}, ox_wrap};
 
   // contexts and load sequence
   always @(posedge clk_i or negedge rst_ni) begin
@@ -227,8 +229,9 @@ module mnt_cmd_sched (
       ctx_wgt_q   <= {BANKS{1'b0}};
       ctx_param_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
-        ctx_group_q[i]   <= {KG_W{1'b0}};
+        ctx_group_q[i] <= {KG_W{1'b0}};
         ctx_written_q[i] <= {TILE_IDX_W{1'b0}};
+        ctx_written_copy_q[i] <= {TILE_IDX_W{1'b0}};
       end
       alloc_group_q <= {KG_W{1'b0}};
       wgt_group_q <= {KG_W{1'b0}};
@@ -239,6 +242,10 @@ module mnt_cmd_sched (
       done_q <= 1'b0;
     end else if (clear) begin
       ctx_used_q <= {BANKS{1'b0}};
+      for (i = 0; i < BANKS; i = i + 1) begin
+        ctx_written_q[i] <= {TILE_IDX_W{1'b0}};
+        ctx_written_copy_q[i] <= {TILE_IDX_W{1'b0}};
+      end
       alloc_group_q <= {KG_W{1'b0}};
       wgt_group_q <= {KG_W{1'b0}};
       param_group_q <= {KG_W{1'b0}};
@@ -253,6 +260,7 @@ module mnt_cmd_sched (
         ctx_param_q[alloc_ctx] <= cfg_raw_i;
         ctx_group_q[alloc_ctx] <= alloc_group_q;
         ctx_written_q[alloc_ctx] <= {TILE_IDX_W{1'b0}};
+        ctx_written_copy_q[alloc_ctx] <= {TILE_IDX_W{1'b0}};
         alloc_group_q <= alloc_group_q + 1'b1;
       end
       if (wgt_go) begin
@@ -280,6 +288,7 @@ module mnt_cmd_sched (
           done_q <= released_next == cfg_kg_i;
         end else begin
           ctx_written_q[written_ctx] <= ctx_written_q[written_ctx] + 1'b1;
+          ctx_written_copy_q[written_ctx] <= ctx_written_copy_q[written_ctx] + 1'b1;
         end
       end
     end
@@ -313,32 +322,54 @@ module mnt_cmd_sched (
     end
   end
 
-  // tile sequence, k-groups outer and tiles inner
+  // tile sequence and its copy, every field is compared in every cycle so that an upset
+  // index or origin ends the layer before the tile it names can be drained
+  mnt_cmd_nest #(
+      .N(N)
+  ) u_nest (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .step_i      (new_go),
+      .cfg_w_out_i (cfg_w_out_i),
+      .tiles_last_i(tiles_last_i),
+      .step_rows_i (step_rows_i),
+      .step_cols_i (step_cols_i),
+      .group_o     (iss_group),
+      .tile_o      (iss_tile),
+      .index_o     (iss_index),
+      .oy_o        (iss_oy),
+      .ox_o        (iss_ox)
+  );
+
+  mnt_cmd_nest #(
+      .N(N)
+  ) u_nest_copy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .step_i      (new_go),
+      .cfg_w_out_i (cfg_w_out_i),
+      .tiles_last_i(tiles_last_i),
+      .step_rows_i (step_rows_i),
+      .step_cols_i (step_cols_i),
+      .group_o     (copy_group),
+      .tile_o      (copy_tile),
+      .index_o     (copy_index),
+      .oy_o        (copy_oy),
+      .ox_o        (copy_ox)
+  );
+
+  wire nest_differ = (iss_group != copy_group) || (iss_tile != copy_tile) ||
+      (iss_index != copy_index) || (iss_oy != copy_oy) || (iss_ox != copy_ox);
+  wire written_differ = (ctx_written_q[0] != ctx_written_copy_q[0]) ||
+      (ctx_written_q[1] != ctx_written_copy_q[1]);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iss_group_q <= {KG_W{1'b0}};
-      iss_tile_q  <= {TILE_IDX_W{1'b0}};
-      iss_index_q <= {LAYER_TILE_W{1'b0}};
-      iss_oy_q    <= {DIM_W{1'b0}};
-      iss_ox_q    <= {DIM_W{1'b0}};
-    end else if (clear) begin
-      iss_group_q <= {KG_W{1'b0}};
-      iss_tile_q  <= {TILE_IDX_W{1'b0}};
-      iss_index_q <= {LAYER_TILE_W{1'b0}};
-      iss_oy_q    <= {DIM_W{1'b0}};
-      iss_ox_q    <= {DIM_W{1'b0}};
-    end else if (new_go) begin
-      iss_index_q <= iss_index_q + 1'b1;
-      if (iss_last) begin
-        iss_group_q <= iss_group_q + 1'b1;
-        iss_tile_q  <= {TILE_IDX_W{1'b0}};
-        iss_oy_q    <= {DIM_W{1'b0}};
-        iss_ox_q    <= {DIM_W{1'b0}};
-      end else begin
-        iss_tile_q <= iss_tile_q + 1'b1;
-        iss_oy_q   <= oy_next;
-        iss_ox_q   <= ox_next;
-      end
+      check_fault_q <= 1'b0;
+    end else begin
+      check_fault_q <= run_q && !clear && (nest_differ || written_differ);
     end
   end
 
@@ -366,10 +397,10 @@ module mnt_cmd_sched (
       cmd_act_job_retry_o <= 1'b1;
     end else if (new_go) begin
       cmd_act_job_valid_o <= 1'b1;
-      cmd_act_job_kgroup_o <= iss_group_q;
-      cmd_act_job_slot_o <= first_slot(slot_split_i, iss_group_q[0]);
-      cmd_act_job_oy_o <= iss_oy_q;
-      cmd_act_job_ox_o <= iss_ox_q;
+      cmd_act_job_kgroup_o <= iss_group;
+      cmd_act_job_slot_o <= first_slot(slot_split_i, iss_group[0]);
+      cmd_act_job_oy_o <= iss_oy;
+      cmd_act_job_ox_o <= iss_ox;
       cmd_act_job_pixels_o <= iss_pixels;
       cmd_act_job_bank_o <= pick;
       cmd_act_job_retry_o <= 1'b0;
@@ -380,11 +411,11 @@ module mnt_cmd_sched (
 
   // record of the issued tile for its bank
   wire [TILE_W-1:0] new_entry = {
-    iss_group_q, iss_tile_q[TILE_LOW_W-1:0], iss_index_q, iss_oy_q, iss_ox_q, iss_pixels
+    iss_group, iss_tile[TILE_LOW_W-1:0], iss_index, iss_oy, iss_ox, iss_pixels
   };
 
   // the layer is done once every k-group is released and every tile has left the scheduler
-  wire all_issued = (iss_group_q == cfg_kg_i) && !cmd_act_job_valid_o && (ctx_used_q == {BANKS{1'b0}});
+  wire all_issued = (iss_group == cfg_kg_i) && !cmd_act_job_valid_o && (ctx_used_q == {BANKS{1'b0}});
 
   // a retry counts when the feeder takes its job, so no retry counts once the abort has begun
   assign retried_o = cmd_act_job_valid_o && act_cmd_job_ready_i && cmd_act_job_retry_o && !abort_i;
@@ -394,5 +425,6 @@ module mnt_cmd_sched (
   assign issue_retry_o = retry_go;
   assign issue_entry_o = retry_go ? retry_entry_i : new_entry;
   assign done_o = done_q && all_issued;
+  assign check_fault_o = check_fault_q;
 
 endmodule
