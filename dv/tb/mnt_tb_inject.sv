@@ -304,4 +304,36 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RECORD
+  // Upsets of the command processor's own records. The verdict's bank is inverted on the port
+  // for the one cycle of a verdict, so the accumulator and the command processor see the same
+  // wrong bank.
+  logic verdict_bank_forced;
+
+  task automatic verdict_bank_flip(output logic old);
+    @(negedge tb.clk iff tb.dut.acc_cmd_vrd_valid === 1'b1);
+    old = tb.dut.acc_cmd_vrd_bank;
+    verdict_bank_forced = !old;
+    force tb.dut.acc_cmd_vrd_bank = verdict_bank_forced;
+    @(negedge tb.clk);
+    release tb.dut.acc_cmd_vrd_bank;
+  endtask
+
+  // one bit of a bank's owner in the command processor's bank table, deposited
+  task automatic bank_state_flip(bit bank, int bit_index, output logic [1:0] old,
+                                 output logic [1:0] now);
+    old = tb.dut.u_cmd.u_bank.bank_state_q[bank];
+    now = old ^ (2'b01 << bit_index);
+    tb.dut.u_cmd.u_bank.bank_state_q[bank] = now;
+  endtask
+
+  // one bit of the loop nest's tile index, deposited into the copy that issues the jobs
+  function automatic int nest_tile_width();
+    return $bits(tb.dut.u_cmd.u_sched.u_nest.tile_o);
+  endfunction
+
+  task automatic nest_tile_flip(int bit_index, output logic [31:0] old, output logic [31:0] now);
+    old = 32'(tb.dut.u_cmd.u_sched.u_nest.tile_o);
+    now = old ^ (32'h1 << bit_index);
+    tb.dut.u_cmd.u_sched.u_nest.tile_o = now[$bits(tb.dut.u_cmd.u_sched.u_nest.tile_o)-1:0];
+  endtask
 endmodule

@@ -3434,6 +3434,7 @@ package mnt_tb_pkg;
 `include "ext/perf_tests.svh"
 `include "ext/cov_tests.svh"
 `include "ext/hang_tests.svh"
+`include "ext/upset_cmd_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3463,6 +3464,7 @@ package mnt_tb_pkg;
         "cov_error_collision": test_cov_error_collision();
         "cov_log_overflow": test_cov_log_overflow();
         "hang_tile", "hang_stall", "hang_slow", "hang_record": test_hang(test);
+        "upset_cmd": test_upset_cmd();
         "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side": test_fault(test);
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase

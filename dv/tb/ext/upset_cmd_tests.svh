@@ -1,0 +1,140 @@
+    localparam int UPSET_VERDICT_BANK = 0;
+    localparam int UPSET_BANK_STATE = 1;
+    localparam int UPSET_NEST_TILE = 2;
+    localparam int UPSET_KINDS = 3;
+
+    int upset_outcomes[UPSET_KINDS][2];
+
+    function string upset_kind_name(int kind);
+      case (kind)
+        UPSET_VERDICT_BANK: return "verdict bank";
+        UPSET_BANK_STATE: return "bank state";
+        UPSET_NEST_TILE: return "nest tile";
+        default: return "?";
+      endcase
+    endfunction
+
+    // enough tiles that a skipped index leaves tiles unissued, and passes long enough that the
+    // other bank is still being fed when a verdict arrives
+    function mnt_layer upset_layer(int kind);
+      if (n == 8) begin
+        if (kind == UPSET_NEST_TILE) return hang_make(n + 2, n, 3, 1, 1, 30, 30, rng.percent(30));
+        return hang_make(n + 3, 2 * n, 3, 1, 1, rng.range(14, 20), rng.range(14, 20), rng.percent(30));
+      end
+      if (kind == UPSET_NEST_TILE) return hang_make(n, n, 1, 1, 0, 40, 40, rng.percent(30));
+      return hang_make(n + 8, n, 3, 1, 1, 24, 24, rng.percent(30));
+    endfunction
+
+    // entry of a failed check of the command processor's own records
+    function bit [127:0] sched_entry(mnt_layer l);
+      mnt_verdict v;
+      bit [31:0] entry[4];
+      v = new();
+      v.kind = VRD_CHECKER;
+      v.lane = 0;
+      v.pixel = 0;
+      v.syndrome = 32'h1 << CHK_SRC_SCHED;
+      l.model.log_entry(v, 0, 0, 1'b1, entry);
+      return {entry[3], entry[2], entry[1], entry[0]};
+    endfunction
+
+    // one upset of the given kind in a layer, which must end UNCORRECTABLE with the record
+    // check entry alone and no wrong byte, or OK with the whole image when nothing was flipped
+    task upset_one(int kind, int index);
+      mnt_layer l;
+      mnt_free_model m;
+      bit [127:0] expect_log[$];
+      bit [3:0] code;
+      int prior, tile, pass, skip, bank, bit_index;
+      bit flipped;
+      string text;
+      logic old_bank;
+      logic [1:0] old_state, new_state;
+      logic [31:0] old_tile, new_tile;
+      process helper;
+      l = upset_layer(kind);
+      m = hang_model(l);
+      m.free = 1;
+      for (int d = 0; d < 8; d++) m.drain_any.push_back(-1);
+      tile = kind == UPSET_NEST_TILE ? (m.tiles > 5 ? 4 : 0) : fault_rng.below(m.kg * m.tiles - 1);
+      pass = fault_rng.below(m.passes);
+      skip = fault_rng.range(1, m.kg * m.tiles - 2);
+      bank = index % 2;
+      bit_index = kind == UPSET_BANK_STATE ? (index / 2) % 2 :
+          kind == UPSET_NEST_TILE ? (index == 0 && m.tiles > 8 ? 3 : fault_rng.below(4)) : 0;
+      prior = fault_inj.retry_jobs;
+      flipped = 0;
+      text = "";
+      fault_push(l);
+      fork
+        begin
+          helper = process::self();
+          if (kind == UPSET_VERDICT_BANK) begin
+            repeat (skip) @(negedge sys.clk iff tb.dut.acc_cmd_vrd_valid === 1'b1);
+          end else begin
+            hang_wait_pass(tile, kind == UPSET_NEST_TILE ? 0 : pass);
+            repeat (fault_rng.below(m.tile_count(tile % m.tiles))) @(negedge sys.clk);
+          end
+
+          // the checkers of both units watch the flipped values as well
+          $assertoff(0, tb.dut.u_cmd);
+          $assertoff(0, tb.dut.u_acc);
+          mon.upset_mode = 1;
+          case (kind)
+            UPSET_VERDICT_BANK: begin
+              // the latency monitor reads the flipped bank too, and the layer aborts
+              if (verdict_latency != null) verdict_latency.aborted = 1;
+              tb.inject.verdict_bank_flip(old_bank);
+              text = $sformatf("verdict bank %0d -> %0d after %0d verdicts", old_bank, !old_bank,
+                               skip);
+            end
+            UPSET_BANK_STATE: begin
+              tb.inject.bank_state_flip(bank, bit_index, old_state, new_state);
+              text = $sformatf("bank %0d state %0d -> %0d in tile %0d pass %0d", bank, old_state,
+                               new_state, tile, pass);
+            end
+            default: begin
+              tb.inject.nest_tile_flip(bit_index, old_tile, new_tile);
+              text = $sformatf("nest tile %0d -> %0d in tile %0d", old_tile, new_tile, tile);
+            end
+          endcase
+          flipped = 1;
+          mnt_report::note({"command processor upset: ", text});
+        end
+      join_none
+      wait_end_record(l, code);
+      if (helper != null) helper.kill();
+      helper = null;
+      if (hung) fault_settle();
+      $asserton(0, tb.dut.u_cmd);
+      $asserton(0, tb.dut.u_acc);
+      mon.upset_mode = 0;
+      if (hung) return;
+      if (flipped) expect_log.push_back(sched_entry(l));
+      mnt_report::check(code == (flipped ? CODE_UNCORRECTABLE : CODE_OK), $sformatf(
+                        "%s: %s ended %s", l.name, flipped ? text : "no upset", code_name(code)));
+      record_check(l, code, expect_log, -1, prior);
+      upset_outcomes[kind][code == CODE_OK]++;
+      if (code != CODE_OK) hang_next();
+    endtask
+
+    task test_upset_cmd();
+      int layers;
+      hang_start();
+      set_irq_enable(4'hf);
+      layers = n == 8 ? 3 : 1;
+      void'($value$plusargs("UPSET_LAYERS=%d", layers));
+      for (int kind = 0; kind < UPSET_KINDS; kind++)
+        for (int i = 0; i < layers; i++) upset_one(kind, i);
+      mnt_report::note("command processor upsets: kind, uncorrectable, ok");
+      for (int kind = 0; kind < UPSET_KINDS; kind++)
+        mnt_report::note($sformatf(
+                         "  %-14s %4d %4d",
+                         upset_kind_name(
+                             kind
+                         ),
+                         upset_outcomes[kind][0],
+                         upset_outcomes[kind][1]
+                         ));
+      end_checks();
+    endtask
