@@ -139,6 +139,25 @@ The command processor itself ends an aborted layer once every unit reports idle 
 * The layer is done only when every tile has been issued and the bank table, the drain records and the retry records are empty. A k-group is released only after all of its tiles have been issued. A count that runs ahead therefore delays the end instead of leaving a tile unwritten.
 * A retry job is issued only while its k-group is resident, which a fault-free retry always is. A corrupted retry record therefore stalls the layer instead of computing a tile with the weights of another k-group.
 
+Verdicts and record checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accumulator decides tiles in the order in which they were fed, so the next verdict always belongs to the oldest tile whose last pixel has been fed. The command processor takes a verdict for a bank only when these three conditions hold in the cycle in which it is presented:
+
+* the bank's tile bound is armed, so the feeder has reported the tile's last pixel and no verdict has been taken for it since,
+* the bank's tile was fed before the other bank's, when the other bank's tile bound is armed as well (``mnt_cmd_bound`` keeps which of the two was armed first),
+* the bank table holds the bank as being fed.
+
+Any other verdict is never acted on. It frees no bank, starts no drain and pushes no retry, and it ends the layer through the clean abort with code UNCORRECTABLE. An upset of the verdict's bank bit therefore cannot drain a tile that is still being fed, and the tile that the verdict was meant for is never written either. Under an abort every verdict is dropped as before.
+
+The command processor also checks its own records in every cycle, and each of the following failures ends the layer in the same way:
+
+* The bank state of each bank carries a parity bit. A bank whose state fails its parity is neither free, fed nor ready to drain, so a flipped state can neither start a job in a bank that is still owned nor start a drain.
+* A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
+* The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count, in both copies, reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
+
+Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
+
 DMA clients
 ~~~~~~~~~~~
 
