@@ -597,6 +597,11 @@ module fv_cmd_sched (
 
   for (genvar b = 0; b < 2; b++) begin : g_record
     always_comb begin
+      if (!init_q) begin
+        helper_record_parity: assert (dut.u_bank.bank_state_q[b] == FREE || dut.u_bank.bank_record_parity_q[b] ==
+                                      ^{dut.u_bank.bank_group_q[b], dut.u_bank.bank_tile_q[b], dut.u_bank.bank_index_q[b],
+                                      dut.u_bank.bank_oy_q[b], dut.u_bank.bank_ox_q[b], dut.u_bank.bank_pixels_q[b]});
+      end
       if (!init_q && owner_q[b] != FREE) begin
         helper_record: assert (tile_group_q[b] == dut.u_bank.bank_group_q[b] && tile_oy_q[b] == dut.u_bank.bank_oy_q[b] &&
                                tile_ox_q[b] == dut.u_bank.bank_ox_q[b] && tile_pixels_q[b] == dut.u_bank.bank_pixels_q[b] &&
@@ -678,6 +683,7 @@ module fv_cmd_sched (
       helper_parity: assert (dut.u_bank.bank_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
                              dut.u_bank.bank_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
       helper_check: assert (!dut.u_bank.tmo_wait_q || !dut.u_bank.tmo_check_q);
+
       helper_nest: assert (dut.u_sched.iss_group == dut.u_sched.copy_group && dut.u_sched.iss_tile == dut.u_sched.copy_tile &&
                            dut.u_sched.iss_index == dut.u_sched.copy_index && dut.u_sched.iss_oy == dut.u_sched.copy_oy &&
                            dut.u_sched.iss_ox == dut.u_sched.copy_ox);
@@ -724,14 +730,42 @@ module fv_cmd_sched (
     wire [3:0] unissued = (dut.u_sched.iss_group > 9'(g)) ? 4'd0 :
         (dut.u_sched.iss_group == 9'(g)) ? 4'(tiles_last_q) + 4'd1 - 4'(dut.u_sched.iss_tile) :
         4'(tiles_last_q) + 4'd1;
+
+    // tiles of the k-group reported written, and whether it has been released
+    logic [3:0] written_ref_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) written_ref_q <= '0;
+      else if (written && written_kgroup == 9'(g) && written_ref_q != 4'hf) written_ref_q <= written_ref_q + 1'b1;
+    end
+    wire allocated = 9'(g) < dut.u_sched.alloc_group_q;
+    wire released = allocated && !resident;
+
     always_comb begin
       if (!init_q && started_q && 9'(g) < cfg_kg_q) begin
+        // the layer is done only once every tile of every k-group has been reported written
+        layer_ok: assert (!done || written_ref_q == 4'(tiles_last_q) + 4'd1);
+
+        helper_written_ref: assert ((!resident || 4'(dut.u_sched.ctx_written_q[ctx]) == written_ref_q) &&
+                                    (!released || (written_ref_q == 4'(tiles_last_q) + 4'd1 && live == 0 &&
+                                    unissued == 0)) && (allocated || (written_ref_q == 0 && !resident)));
         helper_group_count: assert (!resident || (dut.u_sched.ctx_written_q[ctx] <= tiles_last_q &&
                                     14'(dut.u_sched.ctx_written_q[ctx]) + 14'(live) + 14'(unissued) <=
                                     14'(tiles_last_q) + 14'd1));
         helper_group_resident: assert (live == 0 || loaded);
         helper_group_issue: assert (!(dut.u_sched.iss_group == 9'(g) && dut.u_sched.iss_tile != 0) || loaded);
       end
+    end
+  end
+
+  always_comb begin
+    if (!init_q && started_q) begin
+      helper_alloc_range: assert (dut.u_sched.alloc_group_q <= cfg_kg_q &&
+                                  (!dut.u_sched.ctx_used_q[0] || dut.u_sched.ctx_group_q[0] < dut.u_sched.alloc_group_q) &&
+                                  (!dut.u_sched.ctx_used_q[1] || dut.u_sched.ctx_group_q[1] < dut.u_sched.alloc_group_q) &&
+                                  (!dut.u_sched.ctx_used_q[0] || dut.u_sched.ctx_group_q[0][0] == 1'b0) &&
+                                  (!dut.u_sched.ctx_used_q[1] || dut.u_sched.ctx_group_q[1][0] == 1'b1));
+      helper_released: assert (dut.u_sched.released_q == 9'(g_group[0].released) + 9'(g_group[1].released) +
+                               9'(g_group[2].released) && dut.u_sched.done_q == (dut.u_sched.released_q == cfg_kg_q));
     end
   end
 `endif

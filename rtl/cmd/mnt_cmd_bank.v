@@ -152,6 +152,7 @@ module mnt_cmd_bank (
   reg [DIM_W-1:0] bank_ox_q[0:BANKS-1];
   reg [PIX_CNT_W-1:0] bank_pixels_q[0:BANKS-1];
   reg [BANKS-1:0] bank_retry_q;
+  reg [BANKS-1:0] bank_record_parity_q;
   reg [BANKS-1:0] bank_noclean_q;
   reg last_issue_q;
 
@@ -252,17 +253,13 @@ module mnt_cmd_bank (
   wire vrd_accept = tile_armed_i[vrd_bank] && feeding[vrd_bank] &&
       (!tile_armed_i[!vrd_bank] || (tile_older_i == vrd_bank));
 
-  // the bank table and the drain register must agree, a flipped state never starts a drain
-  wire table_bad = !(&state_good) || (drain_wait_q && !kept[drain_wait_bank_q]) ||
-      (cmd_out_drain_valid_o && !kept[cmd_out_drain_bank_o]);
-  wire check = (vrd_reject || table_bad || check_fault_i) && !abort_i && !check_seen_q;
 
   // a verdict waits while a drain fault is about to be acted on, never under abort
   assign cmd_acc_vrd_ready_o = abort_i || !complete_fault_s1;
 
   // drain issue in verdict order
   wire drain_open = !cmd_out_drain_valid_o || out_cmd_drain_ready_i;
-  wire drain_go = drain_open && issue_ok && drain_wait_q && kept[drain_wait_bank_q] && !drain_full;
+  wire drain_can = drain_open && issue_ok && drain_wait_q && kept[drain_wait_bank_q] && !drain_full;
   wire drain_take = cmd_out_drain_valid_o && out_cmd_drain_ready_i;
   wire drain_head = drain_wait_bank_q;
 
@@ -285,6 +282,17 @@ module mnt_cmd_bank (
     bank_ox_q[drain_head],
     bank_pixels_q[drain_head]
   };
+
+  // the tile record of a bank carries parity from its issue, checked where it is copied out
+  wire vrd_record_good = bank_record_parity_q[vrd_bank_s1] == ^vrd_record;
+  wire drain_record_good = bank_record_parity_q[drain_head] == ^drain_record[TILE_W-1:0];
+  wire drain_go = drain_can && drain_record_good;
+
+  // the bank table and the drain register must agree, a flipped state never starts a drain
+  wire table_bad = !(&state_good) || (drain_wait_q && !kept[drain_wait_bank_q]) ||
+      (cmd_out_drain_valid_o && !kept[cmd_out_drain_bank_o]) ||
+      (drain_wait_q && !drain_record_good) || (vrd_retry && !vrd_record_good);
+  wire check = (vrd_reject || table_bad || check_fault_i) && !abort_i && !check_seen_q;
 
   mnt_cmd_retry #(
       .N(N)
@@ -378,9 +386,10 @@ module mnt_cmd_bank (
   // tile record of each bank, a retry copies it into the bank it gets
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_retry_q   <= {BANKS{1'b0}};
+      bank_retry_q <= {BANKS{1'b0}};
       bank_noclean_q <= {BANKS{1'b0}};
-      last_issue_q   <= 1'b0;
+      bank_record_parity_q <= {BANKS{1'b0}};
+      last_issue_q <= 1'b0;
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_group_q[i]  <= {KG_W{1'b0}};
         bank_tile_q[i]   <= {TILE_LOW_W{1'b0}};
@@ -391,14 +400,15 @@ module mnt_cmd_bank (
       end
     end else begin
       if (issue_i) begin
-        bank_group_q[issue_bank_i]  <= issue_group;
-        bank_tile_q[issue_bank_i]   <= issue_tile;
-        bank_index_q[issue_bank_i]  <= issue_index;
-        bank_oy_q[issue_bank_i]     <= issue_oy;
-        bank_ox_q[issue_bank_i]     <= issue_ox;
-        bank_pixels_q[issue_bank_i] <= issue_pixels;
-        bank_retry_q[issue_bank_i]  <= issue_retry_i;
-        last_issue_q                <= issue_bank_i;
+        bank_group_q[issue_bank_i]         <= issue_group;
+        bank_tile_q[issue_bank_i]          <= issue_tile;
+        bank_index_q[issue_bank_i]         <= issue_index;
+        bank_oy_q[issue_bank_i]            <= issue_oy;
+        bank_ox_q[issue_bank_i]            <= issue_ox;
+        bank_pixels_q[issue_bank_i]        <= issue_pixels;
+        bank_retry_q[issue_bank_i]         <= issue_retry_i;
+        bank_record_parity_q[issue_bank_i] <= ^issue_entry_i;
+        last_issue_q                       <= issue_bank_i;
       end
       if (vrd_keep) begin
         bank_noclean_q[vrd_bank_s1] <= vrd_kind_s1 != VRD_CLEAN;
