@@ -326,6 +326,15 @@ module mnt_tb_inject #(
     tb.dut.u_cmd.u_bank.bank_state_q[bank] = now;
   endtask
 
+  // one bit of the origin column in the tile record of a bank that is being fed
+  task automatic bank_origin_flip(int bit_index, output int bank, output logic [31:0] old,
+                                  output logic [31:0] now);
+    bank = tb.dut.u_cmd.u_bank.bank_state_q[0] == 2'd1 ? 0 : 1;
+    old = 32'(tb.dut.u_cmd.u_bank.bank_ox_q[bank]);
+    now = old ^ (32'h1 << bit_index);
+    tb.dut.u_cmd.u_bank.bank_ox_q[bank] = now[$bits(tb.dut.u_cmd.u_bank.bank_ox_q[0])-1:0];
+  endtask
+
   // one bit of the loop nest's tile index, deposited into the copy that issues the jobs
   function automatic int nest_tile_width();
     return $bits(tb.dut.u_cmd.u_sched.u_nest.tile_o);

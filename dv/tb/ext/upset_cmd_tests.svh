@@ -1,7 +1,8 @@
     localparam int UPSET_VERDICT_BANK = 0;
     localparam int UPSET_BANK_STATE = 1;
     localparam int UPSET_NEST_TILE = 2;
-    localparam int UPSET_KINDS = 3;
+    localparam int UPSET_BANK_ORIGIN = 3;
+    localparam int UPSET_KINDS = 4;
 
     int upset_outcomes[UPSET_KINDS][2];
 
@@ -10,6 +11,7 @@
         UPSET_VERDICT_BANK: return "verdict bank";
         UPSET_BANK_STATE: return "bank state";
         UPSET_NEST_TILE: return "nest tile";
+        UPSET_BANK_ORIGIN: return "bank origin";
         default: return "?";
       endcase
     endfunction
@@ -61,7 +63,8 @@
       skip = fault_rng.range(1, m.kg * m.tiles - 2);
       bank = index % 2;
       bit_index = kind == UPSET_BANK_STATE ? (index / 2) % 2 :
-          kind == UPSET_NEST_TILE ? (index == 0 && m.tiles > 8 ? 3 : fault_rng.below(4)) : 0;
+          kind == UPSET_NEST_TILE ? (index == 0 && m.tiles > 8 ? 3 : fault_rng.below(4)) :
+          kind == UPSET_BANK_ORIGIN ? fault_rng.below(3) : 0;
       prior = fault_inj.retry_jobs;
       flipped = 0;
       text = "";
@@ -93,9 +96,14 @@
               text = $sformatf("bank %0d state %0d -> %0d in tile %0d pass %0d", bank, old_state,
                                new_state, tile, pass);
             end
-            default: begin
+            UPSET_NEST_TILE: begin
               tb.inject.nest_tile_flip(bit_index, old_tile, new_tile);
               text = $sformatf("nest tile %0d -> %0d in tile %0d", old_tile, new_tile, tile);
+            end
+            default: begin
+              tb.inject.bank_origin_flip(bit_index, bank, old_tile, new_tile);
+              text = $sformatf("bank %0d origin column %0d -> %0d in tile %0d pass %0d", bank,
+                               old_tile, new_tile, tile, pass);
             end
           endcase
           flipped = 1;
