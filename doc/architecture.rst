@@ -98,7 +98,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, and the output stage's re-check of every drained pixel.
 
 Naming
 ------
@@ -155,7 +155,7 @@ The command processor also checks its own records in every cycle, and each of th
 * The bank state of each bank carries a parity bit. A bank whose state fails its parity is neither free, fed nor ready to drain, so a flipped state can neither start a job in a bank that is still owned nor start a drain.
 * A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
 * The tile record of each bank (k-group, tile index, origin and pixel count) carries a parity bit from the issue of its job. It is checked before the drain is issued and when a failed tile is copied into the retry records, so an upset of a recorded origin or index never places a tile elsewhere.
-* The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count, in both copies, reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
+* The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
 
 Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
 
