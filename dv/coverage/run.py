@@ -36,7 +36,9 @@ def size_of(test):
 
 # these tests deposit upsets into registers with an asynchronous reset, which Verilator refuses,
 # so in its build they would run without their upsets
-DEPOSIT_TESTS = ("+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req")
+DEPOSIT_TESTS = (
+    "+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req", "+TEST=upset_cmd",
+)
 
 
 def select(tests):

@@ -496,5 +496,53 @@ module mnt_tb_inject #(
   task automatic wgt_checks(bit on);
     if (on) $asserton(0, tb.dut.u_wgt);
     else $assertoff(0, tb.dut.u_wgt);
+
+  // Upsets of the command processor's own records, written only outside Verilator, which refuses
+  // them. The verdict's bank is inverted on the port
+  // for the one cycle of a verdict, so the accumulator and the command processor see the same
+  // wrong bank.
+  logic verdict_bank_forced;
+
+  task automatic verdict_bank_flip(output logic old);
+    @(negedge tb.clk iff tb.dut.acc_cmd_vrd_valid === 1'b1);
+    old = tb.dut.acc_cmd_vrd_bank;
+    verdict_bank_forced = !old;
+    force tb.dut.acc_cmd_vrd_bank = verdict_bank_forced;
+    @(negedge tb.clk);
+    release tb.dut.acc_cmd_vrd_bank;
+  endtask
+
+  // one bit of a bank's owner in the command processor's bank table, deposited
+  task automatic bank_state_flip(bit bank, int bit_index, output logic [1:0] old,
+                                 output logic [1:0] now);
+    old = tb.dut.u_cmd.u_bank.bank_state_q[bank];
+    now = old ^ (2'b01 << bit_index);
+`ifndef VERILATOR
+    tb.dut.u_cmd.u_bank.bank_state_q[bank] = now;
+`endif
+  endtask
+
+  // one bit of the origin column in the tile record of a bank that is being fed
+  task automatic bank_origin_flip(int bit_index, output int bank, output logic [31:0] old,
+                                  output logic [31:0] now);
+    bank = tb.dut.u_cmd.u_bank.bank_state_q[0] == 2'd1 ? 0 : 1;
+    old = 32'(tb.dut.u_cmd.u_bank.bank_ox_q[bank]);
+    now = old ^ (32'h1 << bit_index);
+`ifndef VERILATOR
+    tb.dut.u_cmd.u_bank.bank_ox_q[bank] = now[$bits(tb.dut.u_cmd.u_bank.bank_ox_q[0])-1:0];
+`endif
+  endtask
+
+  // one bit of the loop nest's tile index, deposited into the copy that issues the jobs
+  function automatic int nest_tile_width();
+    return $bits(tb.dut.u_cmd.u_sched.u_nest.tile_o);
+  endfunction
+
+  task automatic nest_tile_flip(int bit_index, output logic [31:0] old, output logic [31:0] now);
+    old = 32'(tb.dut.u_cmd.u_sched.u_nest.tile_o);
+    now = old ^ (32'h1 << bit_index);
+`ifndef VERILATOR
+    tb.dut.u_cmd.u_sched.u_nest.tile_o = now[$bits(tb.dut.u_cmd.u_sched.u_nest.tile_o)-1:0];
+`endif
   endtask
 endmodule
