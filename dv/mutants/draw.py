@@ -104,13 +104,13 @@ def shuf(items, count, seed):
     return [items[int(value)] for value in result.stdout.split()]
 
 
-def add_rows(table, kinds, seed):
+def add_rows(table, kinds, seed, first):
     """Append one row per kind in kinds, drawn from lines that no row names yet."""
     with open(table) as handle:
         header = handle.readline()
         rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
     taken = {(row[3], row[6]) for row in rows}
-    last = max(int(row[0][1:]) for row in rows)
+    last = first - 1
     candidates = [row for row in candidate_lines() if (row[2], row[4].strip()) not in taken]
     added = []
     for offset, kind in enumerate(kinds):
@@ -131,10 +131,13 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--add", default="", help="kinds of rows to append to an existing table, for example control,data")
+    parser.add_argument("--first", type=int, default=0, help="number of the first appended row, past every id used before")
     args = parser.parse_args()
 
     if args.add:
-        add_rows(args.table, args.add.split(","), args.seed)
+        if args.first <= 0:
+            sys.exit("--add needs --first, past every row id used before")
+        add_rows(args.table, args.add.split(","), args.seed, args.first)
         return
     if os.path.exists(args.table):
         sys.exit(f"{args.table} exists; later draws only add rows, with --add")

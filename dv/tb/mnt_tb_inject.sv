@@ -496,11 +496,11 @@ module mnt_tb_inject #(
   task automatic wgt_checks(bit on);
     if (on) $asserton(0, tb.dut.u_wgt);
     else $assertoff(0, tb.dut.u_wgt);
+  endtask
 
   // Upsets of the command processor's own records, written only outside Verilator, which refuses
-  // them. The verdict's bank is inverted on the port
-  // for the one cycle of a verdict, so the accumulator and the command processor see the same
-  // wrong bank.
+  // them. The verdict's bank is inverted on the port for the one cycle of a verdict, so the
+  // accumulator and the command processor see the same wrong bank.
   logic verdict_bank_forced;
 
   task automatic verdict_bank_flip(output logic old);

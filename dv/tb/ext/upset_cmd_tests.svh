@@ -79,9 +79,11 @@
             repeat (fault_rng.below(m.tile_count(tile % m.tiles))) @(negedge sys.clk);
           end
 
-          // the checkers of both units watch the flipped values as well
+          // the checkers of both units watch the flipped values as well, and the array's checks
+          // the bank ownership that a flipped bank state changes
           $assertoff(0, tb.dut.u_cmd);
           $assertoff(0, tb.dut.u_acc);
+          $assertoff(0, tb.dut.u_array);
           mon.upset_mode = 1;
           case (kind)
             UPSET_VERDICT_BANK: begin
@@ -116,6 +118,7 @@
       if (hung) fault_settle();
       $asserton(0, tb.dut.u_cmd);
       $asserton(0, tb.dut.u_acc);
+      $asserton(0, tb.dut.u_array);
       mon.upset_mode = 0;
       if (hung) return;
       if (flipped) expect_log.push_back(sched_entry(l));
