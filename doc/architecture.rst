@@ -50,12 +50,61 @@ The RTL is written once for a parameter ``N`` and is built at N = 32 (the produc
      - 8,192
      - 2,048
    * - Activation landing buffer
+     - 2 banks × 256 words × 8N bits
      - 2 banks × 256 words × 256 bits
-     - fakeram7_256x256
+     - 2 banks × 256 words × 64 bits
    * - Weight store
      - 64 slots of N rows
      - 64 KiB
      - 4 KiB
+
+The contract between the units rests on the constants below, also in ``rtl/include/mnt_params.vh``. Latencies are in clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``ARR_SH_LAT``
+     - 2
+     - a shadow row presented in cycle T is in the cells from cycle T + 3
+   * - ``ARR_OUT_LAT``
+     - N + 2
+     - array input of pixel p to the psum of column 0
+   * - ``ARR_SWAP_GUARD``
+     - N + 1
+     - pass start to the earliest shadow row 0 of the next pass
+   * - ``PASS_MIN_PERIOD``
+     - 16
+     - shortest distance between two pass starts
+   * - ``ACC_RMW_MAX``
+     - 12
+     - longest read-modify-write of an accumulator lane
+   * - ``ISUM_MAX_LAT``
+     - N + 4
+     - last pixel of a pass to its input sums
+   * - ``RCK_MAX_LAT``
+     - N + 16
+     - last input sums of a tile to its row reference
+   * - ``LAST_OVERLAP_MIN``
+     - N + 64
+     - shortest last pass that may start while the previous tile waits for its verdict
+   * - ``ACC_RD_LAT``
+     - 2
+     - bank read to read data during a drain
+   * - ``VERDICT_MAX_LAT``
+     - 48
+     - last accumulation of a tile to its verdict
+   * - ``TILE_VERDICT_MAX``
+     - 1024
+     - tile bound
+   * - ``LAYER_STALL_MAX``
+     - 4096
+     - stall bound
+   * - ``ABORT_IDLE_MAX``
+     - 1024
+     - later of the abort's rise and ``dma_idle`` to every other unit idle
 
 Dataflow
 --------

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan, DR-17 to DR-19 from the fault-injection campaign at the top level, which changed the design again, and DR-20 and DR-21 from the rework of the array's checks.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The mandated checks are estimated at 10 to 13 % of the cells at N = 32, above the 8 % budget.
      - serious
      - Every check is sized exactly and sits in its own module so that synthesis counts it. The share is measured and, if above 8 %, listed as a missed target. No mandated check is removed.
-     - ``make synth``: 14.3 % at N = 32, a missed target listed in the README
+     - ``make synth``: 12.2 % at N = 32 after the second attempt at leaner checks, a missed target listed in the README with its breakdown
    * - DR-7
      - C = 48 after a layer with K = 48 leaves stale bytes in channels 16 to 31 of plane 1. Input sums taken from the scratchpad word instead of the driven bytes make every row syndrome fire.
      - serious
@@ -66,7 +66,7 @@ The architecture was reviewed before design work by readers who had only the req
      - A full stuck-at campaign on the 8 × 8 build does not fit the CI time.
      - minor
      - CI runs a fixed sample, and the full fault list runs under its own make target. Both figures are reported.
-     - not covered yet: the stuck-at fault simulation target is not built
+     - ``make faultsim`` (a fixed sample of 20,000 faults) and ``make faultsim-sample`` in CI (384 faults)
    * - DR-12
      - A reset of the engine while the interconnect still owes it data or responses hangs the fabric or delivers stale responses after reset.
      - minor
@@ -111,7 +111,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The tile-last bit of the array's pass record flips while the tile's last pass is in flight. The array never sends the tile's end, the accumulator never closes the tile, and the layer waits for the tile bound. A flip of the record's bank bit sends the pass's values towards the other bank's owner.
      - serious
      - Every record entry and every position of the record's delay line carries a parity bit, and each pixel carries the index of its own entry. A part of the record that fails its parity where it is read is replaced by the travelling sideband, which the same upset cannot have changed, and a sideband fault of the travelling bank is reported. The tile is retried.
-     - not covered yet: the top-level injection tests of the record are not written
+     - ``hang_record_n8`` and ``hang_record_n32`` (one flip per layer of every record field at random passes)
    * - DR-21
      - A byte flips in the feeder's skew registers. The array, its checksum column and the row sums all take the same wrong byte, so every syndrome is zero and the wrong value is written as clean.
      - serious
@@ -121,7 +121,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The array reports a checker fault for bank 0 after the verdict of bank 0's tile has been decided as CLEAN but before the command processor takes it. The flag is cleared with the take, the verdict stays CLEAN and the tile is written as good data.
      - serious
      - The verdict is presented only in a cycle in which the command processor is ready, and its kind and syndrome take in every report of the bank up to and including that cycle, so such a tile gets the verdict CHECKER. A report after the take belongs to the bank's next tile.
-     - ``acc_verdict`` (reports while the verdict waits and in the cycle of the take) and the proof ``acc_vrd``, whose checker faults may come in any cycle; the directed top-level test of the window does not exist yet
+     - ``fault_late_wgt_n8``, ``fault_late_wgt_n32``, ``fault_late_side_n8``, ``fault_late_side_n32`` (reports from three cycles before the verdict up to its take), ``acc_verdict`` and the proof ``acc_vrd``, whose checker faults may come in any cycle
    * - DR-23
      - Under abort, one upset sets the last-pass record of a bank that holds no tile. No end record will come for it, so the accumulator never reports idle and the abort never ends.
      - serious
@@ -131,7 +131,7 @@ The architecture was reviewed before design work by readers who had only the req
      - A control event is lost inside the engine, for example the tile end of one bank, and no verdict ever comes. The layer waits with STATUS.BUSY high until software resets the block, and ``fault_o`` never rises.
      - serious
      - The command processor keeps the tile bound from the last pixel of each tile to its verdict and the stall bound over cycles without progress. A passed bound logs a TIMEOUT entry and ends the layer as uncorrectable through the clean abort.
-     - bound checker and formal job ``cmd_sched`` (properties ``bound_*``). The top-level tests of the bounds do not exist yet.
+     - ``hang_tile_n8``, ``hang_tile_n32``, ``hang_stall_n8``, ``hang_stall_n32``, ``hang_slow_n8`` and ``hang_slow_n32`` (no bound passed under slow memory), the bound checker and the formal job ``cmd_sched`` (properties ``bound_*``)
    * - DR-25
      - The written-tile count of a k-group flips. A count that has passed the k-group's tile count never matches it again, so the k-group is never released and the layer waits forever. A count that is one ahead releases the k-group one tile early, and for the last k-group the scheduler reports the layer done while a tile is still in flight, so that only the units' idle reports stand between the layer and an OK end.
      - serious
@@ -151,14 +151,54 @@ The architecture was reviewed before design work by readers who had only the req
      - A bit of the weight loader's commit row, request address, landing write pointer or landing half select flips during a load. The rows land in the wrong place, or a stale landing entry is committed, and each gets a filter entry built from what was stored. The array, the checksum column and the row checker all use the same wrong weights, every syndrome is zero, and wrong output is written as clean.
      - serious
      - The request address and the commit position are each compared with the end of the load taken from the command, and the landing and builder counts are kept two ways. A disagreement keeps the load from reporting done, so the layer ends through the stall bound.
-     - not covered yet: no regression test injects into the load counters. Injected flips of the commit row, the landing write pointer and the landing half select were seen to raise the position fault.
+     - ``upset_wgt_n8``, ``upset_wgt_n32`` and ``upset_wgt_req_n8`` (flips of the commit position, commit slot, landing pointers, request address and count, k-group and offset)
    * - DR-29
      - The weight loader's done register flips while a load runs. The command processor marks the k-group resident, and passes read slots that still hold an earlier k-group's weights with their own filter entries, so nothing is flagged.
      - serious
      - Done is given only for an open load command and only from the idle state, and the load state leaves idle only while a command is open.
-     - not covered yet: no regression test injects into the load state. An injected flip of the done register during a load was seen to leave the layer correct.
+     - not covered yet: no regression test flips the done register, which by reasoning can only be set from the idle state of an open load
    * - DR-30
      - Read error beats stream back to back for longer than 64 cycles while a write error waits at the head of the DMA's response queue. A read error takes the report port in every cycle, so the write error never leaves, the queue fills and BREADY stays low for as long as the read errors last (87 cycles in one top-level run).
      - minor
      - A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported. A read error was reported before it, and the command processor keeps only the first report.
      - ``dma_n8``, ``dma_n32`` (BREADY bound in the error-collision scenario), ``top_cov_err_coll_n8``, proof ``dma_wr`` (``err_wait``)
+   * - DR-31
+     - N = 32, 3×3, C = 64 (P = 18), K = 128. While k-group 1 loads into slots 32 to 49 and k-group 0 runs from slots 0 to 17, bit 5 of the commit slot flips at slot 33. Rows and both filter copies land in slots 1, 2 and on, the read-time row check, the checksum column and the row checker all see consistent weights, and k-group 0's tiles are written wrong with CLEAN verdicts. The position check only held back the load's done, and the next load's done was then counted for the failed k-group, which ran on slots never written.
+     - serious
+     - A commit whose slot lies outside the load's own slots writes neither store. Every position-check disagreement is reported as a checker fault of both banks and the loader holds its ready low until the layer aborts. The position check keeps its own copy of the command's first slot and k-group, and a weight read goes to the DMA only when it lies inside the load's part of the blob. The layer ends UNCORRECTABLE, because slots are not fetched again.
+     - ``upset_wgt_n8``, ``upset_wgt_n32``, ``upset_wgt_req_n8``
+   * - DR-32
+     - An upset of the feeder's bank, pass-first, tile-first or tile-last flag is copied into the array's own record. Pass 5 of tile t + 1 is added into bank 0 while tile t is drained, and the whole pass keeps the column identity. A tile-first flag on pass 4 gives a CLEAN tile that misses passes 0 to 3, because the row checker clears its lanes at the same pass.
+     - serious
+     - The array checks each pass against its own count under parity: a first pass only when no tile is open and only into a bank that the command processor lists as fed, the first pass's bank on every later pass, and the last pass exactly at pass P. A failing pass is dropped at the array output and reported as a sideband fault of both banks, and values leave the array only for a fed bank. The feeder's sequencer clears its start-pulse wait under abort.
+     - ``upset_feed_n32``; ``upset_feed_n8`` and ``upset_feed_n8_s2`` are known issues, because a flipped flag can arm the tile bound of the wrong bank and the TIMEOUT entry then names a tile that was written correctly
+   * - DR-33
+     - A CLEAN verdict for bank 0 has its bank bit flipped while the tile in bank 1 is at pass 9 of 18. Bank 1 is drained, and its partial sums, which satisfy the column identity, are written.
+     - serious
+     - The command processor takes a verdict only for a bank whose tile bound is armed, which was armed first, and which its bank table holds as fed with good parity. Every bank state carries parity and a drain starts only from the state that waits for it. Any other verdict ends the layer UNCORRECTABLE with a CHECKER entry, syndrome bit 5.
+     - ``upset_cmd_n8``, ``upset_cmd_n32`` (verdict bank, bank state), proof ``cmd_sched`` (``no_check_fault``)
+   * - DR-34
+     - KG = 1 and T = 13. Bit 3 of the loop nest's tile index flips after tile 4 is issued, so tile 12 comes next, every tile counts as issued and the layer ends OK with tiles 5 to 11 never written. An upset of a tile's origin writes one place twice and leaves another empty.
+     - serious
+     - The loop nest is kept twice and compared in every cycle, the written counts per k-group are kept twice, and each bank's tile record carries parity from issue and is checked before the drain and when it is copied into the retry records. A mismatch ends the layer UNCORRECTABLE with a CHECKER entry, syndrome bit 5.
+     - ``upset_cmd_n8``, ``upset_cmd_n32`` (nest tile, bank origin), proof ``cmd_sched`` (``layer_ok``)
+   * - DR-35
+     - A layer of one-pixel tiles with P = 64 (a 1×1 kernel on a 1×1 output with C = 2,048). If the row checker falls one cycle behind per pass, the last reference can arrive about 42 cycles after the last accumulation and the verdict can pass 48 cycles.
+     - minor
+     - None in the design. The verdict latency of every tile of every top-level test is now measured (the monitor had timed no tile before), one-pixel outputs with P up to 64 are drawn by ``random_wide``, and the worst latency seen is 22 cycles.
+     - every top-level test, among them ``top_random_wide_n8_s1`` to ``_s3`` and ``top_random_wide_n32``
+   * - DR-36
+     - The pipeline constants that the budgets rest on (``LAST_OVERLAP_MIN``, ``PASS_MIN_PERIOD``, ``ABORT_IDLE_MAX`` and others) were not given, so the budgets could not be recomputed. With the 48-cycle hold of a waiting verdict, the snapshot of a tile's lane 0 needs a last-pass overlap of 99 cycles at N = 32, and ``LAST_OVERLAP_MIN`` is N + 64 = 96.
+     - minor
+     - The constants are listed in the architecture manual. The case that needs 99 cycles has not been shown to occur (a verdict waits only while a drain fault is acted on) and is listed as a known issue.
+     - not covered yet: no test drives a drain fault and a verdict wait into the overlap of a long last pass
+   * - DR-37
+     - An INT8 write request for pixels 0 to 15 is presented while the DMA has 8 writes outstanding, and then pixel 20 fails the drain re-check. "The tile's remaining requests are dropped" contradicts the rule that a presented request is held until it is taken.
+     - minor
+     - The manual now says that a request whose beats all passed is presented and completes, and that only requests holding a failing or later pixel are dropped.
+     - ``fault_dr14_n8``, ``fault_dr14_n32`` and the output stage's checker (``a_wr_buffered``)
+   * - DR-38
+     - A second failure of a tile, or a passed bound, in the same cycle as an error response or CTRL.ABORT: the interface specification gave no layer code for it.
+     - minor
+     - The requests-that-meet table of the interface specification gives the outcome: UNCORRECTABLE with ``fault_o``, and a later cause is ignored once the layer aborts.
+     - not covered yet: no test makes the two meet in one cycle
