@@ -385,27 +385,31 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 80 %
      - ``make test`` (``top_util_1x1_n32``)
    * - worst verdict latency after a tile's last accumulation
-     - 21 cycles
+     - @LAT@ cycles
      - ≤ 48
-     - ``make test``, the accumulator's bound checker in every top-level test
+     - ``make test``, the verdict-latency monitor in every top-level test
    * - synthesized cells, N = 32 and N = 8
-     - 695,171 and 274,737
+     - 633,031 and 263,566
      - 
      - ``make synth``
-   * - timing at 2.5 ns, slow corner, N = 32
-     - met by 29 ps by the synthesis layout estimate
+   * - timing at 2.5 ns, slow corner, whole block
+     - met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate
      - met
      - ``make synth``
    * - check and duplicated logic, N = 32
-     - 14.8 % of cells
+     - 12.2 % of cells (77,070 of 633,031)
      - ≤ 8 %
      - ``make synth``, missed
+   * - layout of every block at N = 8 and one accumulator lane at N = 32, WC and BC
+     - @PNR@
+     - routed, no DRC violation, no negative slack
+     - ``make pnr``
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
-     - 99.73 % (11,627 of 11,658) in a sample of 20,000 of 331,396 faults, 95 % lower bound 99.62 %
+     - @FSIM@
      - ≥ 99 %
      - ``make faultsim``
 
-Place and route has not been run, so the timing figure is the synthesis estimate before repair.
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched`` are not in modules of their own and are not counted (a few hundred cells).
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~

@@ -39,31 +39,34 @@ Manteo-NPU is a safety-checked INT8 convolution engine. An N × N weight-station
 - One layer at a time from a 16-entry queue of descriptor addresses: 1×1, 3×3, 5×5 and 7×7 kernels, stride 1 or 2, zero padding, C and K up to 2,048 with at most 64 passes per tile.
 - INT8 output with per-channel bias, INT32 multiplier, round-half-up shift, ReLU and saturation, or raw INT32 partial sums.
 - Row and column syndromes in two compared copies, single-error correction in place, one retry, and an uncorrectable layer that raises `fault_o` with nothing written silently.
-- Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, exit sums of the activations leaving the array, and the sideband and pass tag of every value.
+- Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, a per-pass total of the activations leaving the array, the sideband and pass tag of every value, and a re-check of the column identity of every pixel as it is written.
+- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank records.
+- Two progress bounds (a tile's verdict within 1,024 cycles of its last pixel, no more than 4,096 quiet cycles in a layer) that end a hung layer as uncorrectable with a TIMEOUT log entry, and a clean abort that ends whatever a unit's control state holds.
 - An error log of 16 entries (layer, tile, channel, pixel, syndrome, kind) and counters of corrected tiles, retries and uncorrectable layers.
-- The clean abort for bus errors, software aborts and uncorrectable tiles.
 - One parameterized source for the product (N = 32) and the reduced build (N = 8).
 
-The interface specification is in `doc/interface.rst`, the design in `doc/architecture.rst`, and the design review in `doc/design_review.rst`. The register header for software is `sw/mnt_regs.h`. The tool setup is described in `tools/README.rst`.
+The interface specification is in `doc/interface.rst`, the design in `doc/architecture.rst`, and the design review in `doc/design_review.rst`. The register header for software is `sw/mnt_regs.h`. The tool setup, with the tool and version of each step, is described in `tools/README.rst`, and the layout in `syn/README.rst`.
 
 ## Build and test
 
-The checks run with `make ci` (lint, test, elab, coverage, formal and mutants), which is what `.ci/run` calls:
+`make ci` runs the per-landing checks (lint, test, elab, coverage, formal, mutants and faultsim-sample), and `.ci/run` installs what they need and calls it. The other targets run outside CI.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, design and bound checkers |
-| `make test` | unit and top-level tests of `dv/tests/regress.list` in the simulator, at N = 8 and N = 32, one in Verilator |
+| `make test` | unit and top-level tests of `dv/tests/regress.list` in the simulator, at N = 8 and N = 32, three in Verilator |
 | `make elab` | the synthesis tool's elaboration check on both builds: no latch, loop, undriven or multiply driven net |
-| `make coverage` | the top-level and unit tests in Verilator with line and branch coverage of the RTL and the test plan's cover points, against 90 % |
-| `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler and the verdict logic, and the same properties as SVA in the simulator |
-| `make mutants` | planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL, against the test that must catch it |
+| `make coverage` | the top-level (N = 8) and unit tests in Verilator with line and branch coverage of the RTL and the test plan's cover points, against 90 % |
+| `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler with its progress bounds and the verdict logic, and the same properties as SVA in the simulator |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied to a copy of the RTL, against the test that must catch it |
+| `make faultsim-sample` | the stuck-at fault simulation flow on a fixed sample of 384 faults, failing below 99 % |
+| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator with kyupy over a recorded top-level run, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 8 CPU hours) |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
-| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator with kyupy over a recorded top-level run, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for all), against 99 % |
-| `make faultsim-sample` | the same flow on 384 faults in about five minutes, for CI |
+| `make pnr` | each block at N = 8 (and one accumulator lane at N = 32) synthesized, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners, its reports checked and its routed netlist proved equal to its RTL |
+| `make gls` | the synthesized N = 8 netlist of the whole block in the top-level smoke test, started from unknown values |
 | `make cases` | regenerates the independent reference layers of `dv/tests/cases` with NumPy and onnxruntime in a virtual environment |
 
-Results are written under `build/`.
+Results are written under `build/`. The fault simulation installs kyupy, NumPy and numba (which kyupy uses to compile its simulation kernels) in a virtual environment under `build/`.
 
 ## Measured results
 
@@ -74,22 +77,31 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.4 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
-| Worst verdict latency after a tile's last accumulation | 16 cycles | ≤ 48 | `test` (every top-level test) |
-| Synthesized cells, N = 32 | 704,243 | | `synth` |
-| Synthesized cells, N = 8 | 277,116 | | `synth` |
-| Timing at 2.5 ns, slow corner, N = 32 | met by 67 ps by the synthesis layout estimate | met | `synth` |
-| Check and duplicated logic, N = 32 | 15.8 % of cells | ≤ 8 % | `synth`, missed |
-| RTL line and branch coverage, N = 8 | 100 % of lines and branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
-| Planted faults | 28 of 30 caught, 2 waived as equivalent | all caught or proved | `mutants` |
-| Stuck-at faults of the array and accumulator flagged, N = 8 | 99.73 % of those that change an output, in a sample of 20,000 of 331,396 (95 % lower bound 99.62 %) | ≥ 99 % | `faultsim` |
-| Proofs | 9 SymbiYosys jobs proved, the same properties pass as SVA in 6 simulations | all proved | `formal` |
+| Worst verdict latency after a tile's last accumulation | @LAT@ cycles | ≤ 48 | `test` (every top-level test) |
+| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | @FSIM@ | ≥ 99 % | `faultsim` |
+| Check and duplicated logic, N = 32 | 12.2 % of cells (77,070 of 633,031) | ≤ 8 % | `synth`, missed |
+| Synthesized cells, N = 32 and N = 8 | 633,031 and 263,566 | | `synth` |
+| Timing at 2.5 ns, slow corner, whole block | met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate | met | `synth` |
+| Layout of every block at N = 8 and one lane at N = 32 | @PNR@ | routed, no DRC violation, no negative slack | `pnr` |
+| Equivalence of every routed block netlist with its RTL | @EQ@ | proved | `pnr` |
+| Gate-level smoke test of the N = 8 netlist from unknown values | @GLS@ | passes, control outputs known after reset | `gls` |
+| RTL line and branch coverage, N = 8 | @COV@ | ≥ 90 % | `coverage` |
+| Planted faults | @MUT@ | all caught or proved | `mutants` |
+| Proofs | @FORMAL@ | all proved | `formal` |
+
+The check share is by module (`make synth` prints the table): the two syndrome copies 29,174 cells, the row checker 15,467, the checksum column 13,593, the input sums 6,760, the verdict, correction and copy compare 2,597, the filter builders, the read-time row check and the load position check 2,436, the exit check 2,323, the drain re-check 2,191, the sideband, pass record and tag checks 1,640, one of the 33 accumulator lanes 541 and the second loop nest 348.
 
 ## Known issues
 
-- Check and duplicated logic take 15.8 % of the synthesized cells at N = 32 against the 8 % budget. The largest parts are the two syndrome copies, the row checker, the exit-sum check with its input-sum queue, the checksum column, the input sums and the drain re-check; `make synth` prints the breakdown by module. No mandated check was removed, and the checks have not yet been made leaner.
-- The synthesis timing figure is the tool's layout estimate. Before repair, the write-mask pins of the accumulator macros are driven by unbuffered nets of high fan-out and show up to −1.3 ns of slack in the raw path report. Place and route (`make pnr`) has not been run.
-- A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
-- Upsets of the array's own per-pass record are found by its parity bits and the tile is retried, but the top-level tests that inject them are not written yet.
+- Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
+- A flipped pass flag of the feeder can arm the tile bound of the wrong bank, and the TIMEOUT entry then names a tile that was written correctly (`upset_feed_n8`, `upset_feed_n8_s2`, known). After some flips the command processor refuses the verdict of a bank that was not fed completely and logs a CHECKER entry of syndrome bit 5 in place of the verdict, which the test does not expect yet (`upset_feed_n32`, known). In all three no wrong byte is written and the layer ends with `fault_o`.
+- Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
+- A stuck-at fault that holds a pixel-index bit of the first accumulator lane writes every lane of a pixel to the same wrong word, which neither the syndromes nor the drain re-check see. In the recorded fault simulation the first tile it changes gets no verdict and the layer ends there, but a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list.
+- The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
+- The weight loader's done register has no directed upset test, and an upset count can let the last short burst of a load run up to 15 beats past its end when P·N is not a multiple of 16 (reasoned, not tested).
+- A byte flip in the feeder's skew registers is caught by the exit check (DR-21), but no test injects it.
+- The overlap rule of a tile's last pass (`LAST_OVERLAP_MIN`, 96 cycles at N = 32) is shown sufficient only while a verdict is not held by a drain fault (DR-36).
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
-- Place and route, the equivalence check of a routed netlist and gate-level simulation have not been built.
-- Stuck-at faults that break the per-pass record of the array's sideband check, and a stuck pixel bit in the first accumulator lane, change tiles without a flag. In the recorded run each of them is flagged or gets no verdict at the first tile it changes, so the engine would end the layer there through the retry or the tile bound, but a layer of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts under the pixel fault. The fault-simulation figure is from a sample, because the whole list takes about four hours on two cores.
+- A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
+- The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
+- Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
