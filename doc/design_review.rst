@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, and DR-39 and DR-40 from a reading of the fault campaign and of the write path.
 
 .. list-table::
    :header-rows: 1
@@ -202,3 +202,13 @@ The architecture was reviewed before design work by readers who had only the req
      - minor
      - The requests-that-meet table of the interface specification gives the outcome: UNCORRECTABLE with ``fault_o``, and a later cause is ignored once the layer aborts.
      - not covered yet: no test makes the two meet in one cycle
+   * - DR-39
+     - Two corrupted data accumulators in one tile that share a lane, a pixel, or whose values cancel in their shared row or column (e2 = −e1), or that come from MAC outputs of different passes. The fault campaign drew pairs only at different lanes and pixels, so a pair that would be corrected was never tried.
+     - serious
+     - None needed in the design: two corrupted values always leave at least two nonzero syndromes in one direction and give UNCORR. Two hits on one accumulator are one corrupted value and are corrected.
+     - ``fault_pairs_n8``, ``fault_pairs_n32`` (same lane, same pixel, cancelling pairs and pairs in different passes, at the cell product, the cell sum and the accumulator)
+   * - DR-40
+     - The output stage and the DMA write side each buffered 32 beats of data and strobes, about 37,000 cells each at N = 32, for one write path.
+     - minor
+     - One buffer is kept, in the output stage. A request goes to the DMA only when all its beats are buffered and have passed the drain re-check, and the DMA pulls each beat as it sends it, so WVALID still never waits on the engine.
+     - ``dma_n8``, ``dma_n32``, the proofs ``dma_wr`` and ``dma_wr_order`` (bounded to 9 cycles), and every top-level test that writes
