@@ -385,7 +385,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 80 %
      - ``make test`` (``top_util_1x1_n32``)
    * - worst verdict latency after a tile's last accumulation
-     - @LAT@ cycles
+     - 22 cycles
      - ≤ 48
      - ``make test``, the verdict-latency monitor in every top-level test
    * - synthesized cells, N = 32 and N = 8
@@ -401,7 +401,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≤ 8 %
      - ``make synth``, missed
    * - layout of every block at N = 8 and one accumulator lane at N = 32, WC and BC
-     - @PNR@
+     - all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC)
      - routed, no DRC violation, no negative slack
      - ``make pnr``
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8

@@ -77,13 +77,13 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.4 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
-| Worst verdict latency after a tile's last accumulation | @LAT@ cycles | ≤ 48 | `test` (every top-level test) |
+| Worst verdict latency after a tile's last accumulation | 22 cycles | ≤ 48 | `test` (every top-level test) |
 | Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | @FSIM@ | ≥ 99 % | `faultsim` |
 | Check and duplicated logic, N = 32 | 12.2 % of cells (77,070 of 633,031) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 633,031 and 263,566 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate | met | `synth` |
-| Layout of every block at N = 8 and one lane at N = 32 | @PNR@ | routed, no DRC violation, no negative slack | `pnr` |
-| Equivalence of every routed block netlist with its RTL | @EQ@ | proved | `pnr` |
+| Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
+| Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
 | Gate-level smoke test of the N = 8 netlist from unknown values | @GLS@ | passes, control outputs known after reset | `gls` |
 | RTL line and branch coverage, N = 8 | @COV@ | ≥ 90 % | `coverage` |
 | Planted faults | @MUT@ | all caught or proved | `mutants` |
@@ -104,4 +104,5 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
+- The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and several blocks meet hold at BC by 4 to 10 ps.
 - Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
