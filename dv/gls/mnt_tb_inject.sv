@@ -23,4 +23,119 @@ module mnt_tb_inject #(
   task automatic array_checks(bit on);
   endtask
 
+  task automatic feed_checks(bit on);
+  endtask
+
+  task automatic wgt_checks(bit on);
+  endtask
+
+  // forces and deposits of the fault and upset tests
+  task automatic checker_flag(bit from_array, bit bank);
+    $error("gate level: no checker-fault flag to force");
+  endtask
+
+  task automatic hold_tile_end(bit on);
+    $error("gate level: no tile end to hold");
+  endtask
+
+  task automatic hold_shadow_ready(bit on);
+    $error("gate level: no shadow ready to hold");
+  endtask
+
+  task automatic feed_flip(int field, bit whole, output logic [4:0] old, output logic [4:0] now);
+    $error("gate level: no feeder flag to flip");
+    old = '0;
+    now = '0;
+  endtask
+
+  function automatic int bank_owner(int bank);
+    $error("gate level: no bank table to read");
+    return 0;
+  endfunction
+
+  function automatic int record_depth();
+    $error("gate level: no pass record to read");
+    return 1;
+  endfunction
+
+  function automatic int record_width(int field);
+    $error("gate level: no pass record to read");
+    return 0;
+  endfunction
+
+  function automatic int record_pointer(int field);
+    $error("gate level: no pass record to read");
+    return 0;
+  endfunction
+
+  task automatic record_flip(int field, int index, int bit_index, output logic [127:0] old,
+                             output logic [127:0] now, output int bits, output bit ok);
+    $error("gate level: no pass record to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
+  function automatic int load_width(int field);
+    $error("gate level: no load state to read");
+    return 0;
+  endfunction
+
+  function automatic int load_phase();
+    $error("gate level: no load state to read");
+    return 0;
+  endfunction
+
+  function automatic bit load_commit();
+    $error("gate level: no load state to read");
+    return 1'b0;
+  endfunction
+
+  function automatic bit store_write(output int slot);
+    $error("gate level: no weight store port to read");
+    slot = 0;
+    return 1'b0;
+  endfunction
+
+  task automatic load_flip(int field, int bit_index, output logic [63:0] old,
+                           output logic [63:0] now, output int bits, output bit ok);
+    $error("gate level: no load state to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
+  task automatic verdict_bank_flip(output logic old);
+    $error("gate level: no verdict bank to flip");
+    old = 1'b0;
+  endtask
+
+  task automatic bank_state_flip(bit bank, int bit_index, output logic [1:0] old,
+                                 output logic [1:0] now);
+    $error("gate level: no bank table to flip");
+    old = '0;
+    now = '0;
+  endtask
+
+  task automatic bank_origin_flip(int bit_index, output int bank, output logic [31:0] old,
+                                  output logic [31:0] now);
+    $error("gate level: no bank record to flip");
+    bank = 0;
+    old  = '0;
+    now  = '0;
+  endtask
+
+  function automatic int nest_tile_width();
+    $error("gate level: no loop nest to read");
+    return 0;
+  endfunction
+
+  task automatic nest_tile_flip(int bit_index, output logic [31:0] old, output logic [31:0] now);
+    $error("gate level: no loop nest to flip");
+    old = '0;
+    now = '0;
+  endtask
+
 endmodule

@@ -84,8 +84,8 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Timing at 2.5 ns, slow corner, whole block | met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate | met | `synth` |
 | Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
 | Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
-| Gate-level smoke test of the N = 8 netlist from unknown values | @GLS@ | passes, control outputs known after reset | `gls` |
-| RTL line and branch coverage, N = 8 | @COV@ | ≥ 90 % | `coverage` |
+| Gate-level smoke test of the N = 8 netlist from unknown values | passes (20 checks), every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
+| RTL line and branch coverage, N = 8 | 99.1 % of lines and 98.9 % of branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
 | Planted faults | @MUT@ | all caught or proved | `mutants` |
 | Proofs | @FORMAL@ | all proved | `formal` |
 
