@@ -405,7 +405,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - routed, no DRC violation, no negative slack
      - ``make pnr``
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
-     - @FSIM@
+     - 99.59 % (12,765 of 12,818) in a sample of 20,000 of 300,494 faults, 95 % lower bound 99.46 %
      - ≥ 99 %
      - ``make faultsim``
 
@@ -414,6 +414,6 @@ The check logic is counted in full for every module of ``syn/check_modules.txt``
 Stuck-at faults
 ~~~~~~~~~~~~~~~
 
-The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,390 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
+The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,303 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
 
-Of the 31 faults in the sample that change an output and are not flagged, 27 lie in the sideband check of the array (``mnt_array_side``). They break its per-pass record (the expected pass-first and valid shift registers, the record pointers and records), so that tile ends are lost or moved, and the tiles they change get no verdict or, in some cases, CLEAN. The other four hold bit 1 of the pixel index at 0 in the first accumulator lane, from whose stage every later lane takes its pixel. Every lane then writes to the same wrong word, which neither the syndromes, taken from the accumulation stream, nor the drain re-check, which compares lanes with each other, can see, and single-pass tiles (1×1 with C ≤ N) are written with CLEAN. For every one of the 31 faults the first tile it changes is flagged or gets no verdict, so the engine ends the layer with ``fault_o`` there, through the retry or the tile bound.
+Of the 53 faults in the sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (``mnt_array_side``). They move or lose tile ends or drop passes, and the first tile they change is flagged for 18 of them, gets no verdict for 11 and gets CLEAN for 16, among them stuck bits of the sequence count. Six hold a pixel-index bit of the first accumulator lane, from whose stage every later lane takes its pixel, so every lane writes to the same wrong word, which neither the syndromes nor the drain re-check can see. Two lie in the accumulator's drain bank select. These classes are open design work.

@@ -78,7 +78,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
 | Worst verdict latency after a tile's last accumulation | 22 cycles | ≤ 48 | `test` (every top-level test) |
-| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | @FSIM@ | ≥ 99 % | `faultsim` |
+| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.59 % (12,765 of 12,818) in a sample of 20,000 of 300,494 faults, 95 % lower bound 99.46 %; the CI sample of 384: 99.14 % (230 of 232) | ≥ 99 % | `faultsim` |
 | Check and duplicated logic, N = 32 | 12.2 % of cells (77,070 of 633,031) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 633,031 and 263,566 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate | met | `synth` |
@@ -86,8 +86,8 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
 | Gate-level smoke test of the N = 8 netlist from unknown values | passes (20 checks), every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
 | RTL line and branch coverage, N = 8 | 99.1 % of lines and 98.9 % of branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
-| Planted faults | @MUT@ | all caught or proved | `mutants` |
-| Proofs | @FORMAL@ | all proved | `formal` |
+| Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
+| Proofs | 9 SymbiYosys jobs proved (the DMA write path to a depth of 9), the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
 The check share is by module (`make synth` prints the table): the two syndrome copies 29,174 cells, the row checker 15,467, the checksum column 13,593, the input sums 6,760, the verdict, correction and copy compare 2,597, the filter builders, the read-time row check and the load position check 2,436, the exit check 2,323, the drain re-check 2,191, the sideband, pass record and tag checks 1,640, one of the 33 accumulator lanes 541 and the second loop nest 348.
 
@@ -96,7 +96,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
 - A flipped pass flag of the feeder can arm the tile bound of the wrong bank, and the TIMEOUT entry then names a tile that was written correctly (`upset_feed_n8`, `upset_feed_n8_s2`, known). After some flips the command processor refuses the verdict of a bank that was not fed completely and logs a CHECKER entry of syndrome bit 5 in place of the verdict, which the test does not expect yet (`upset_feed_n32`, known). In all three no wrong byte is written and the layer ends with `fault_o`.
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
-- A stuck-at fault that holds a pixel-index bit of the first accumulator lane writes every lane of a pixel to the same wrong word, which neither the syndromes nor the drain re-check see. In the recorded fault simulation the first tile it changes gets no verdict and the layer ends there, but a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list.
+- Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more hold a pixel-index bit of the first accumulator lane, which makes every lane write the same wrong word. Neither the syndromes nor the drain re-check see that, so a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
 - The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
 - The weight loader's done register has no directed upset test, and an upset count can let the last short burst of a load run up to 15 beats past its end when P·N is not a multiple of 16 (reasoned, not tested).
 - A byte flip in the feeder's skew registers is caught by the exit check (DR-21), but no test injects it.
