@@ -158,7 +158,7 @@
     bit trace;
     longint cycle;
 
-    // milestones, cycle numbers, -1 until seen
+    // marks, cycle numbers, -1 until seen
     longint t_desc;
     longint t_start;
     longint t_first_wload_done;
