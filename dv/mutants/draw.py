@@ -107,11 +107,11 @@ def shuf(items, count, seed):
 def add_rows(table, kinds, seed, first):
     """Append one row per kind in kinds, drawn from lines that no row names yet."""
     with open(table) as handle:
-        header = handle.readline()
+        handle.readline()
         rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
     taken = {(row[3], row[6]) for row in rows}
     last = first - 1
-    candidates = [row for row in candidate_lines() if (row[2], row[4].strip()) not in taken]
+    candidates = candidate_lines()
     added = []
     for offset, kind in enumerate(kinds):
         pool = [row for row in candidates if row[1] == kind and (row[2], row[4].strip()) not in taken]
