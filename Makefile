@@ -16,6 +16,8 @@ ci: lint test elab coverage formal mutants faultsim-sample
 
 lint: lint-verilator lint-slang
 
+# the checkers see whole buses of the units and parameters they do not use, so the second
+# pass waives unused signals and parameters; the design alone is linted with every warning
 lint-verilator:
 	@for size in $(SIZES); do \
 	  echo "verilator lint N=$$size"; \
