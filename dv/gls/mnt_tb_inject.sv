@@ -138,4 +138,9 @@ module mnt_tb_inject #(
     now = '0;
   endtask
 
+  function automatic logic [5:0] overlap_state();
+    $error("gate level: no accumulator or feeder state to read");
+    return '0;
+  endfunction
+
 endmodule

@@ -545,4 +545,16 @@ module mnt_tb_inject #(
     tb.dut.u_cmd.u_sched.u_nest.tile_o = now[$bits(tb.dut.u_cmd.u_sched.u_nest.tile_o)-1:0];
 `endif
   endtask
+
+  // overlap of a last pass with an awaited verdict: {lane 0 snapshot written, lane 0 snapshot
+  // read, verdict held, last pass started, feeder's count of awaited verdicts[1:0]}
+  function automatic logic [5:0] overlap_state();
+    return {
+      tb.dut.u_acc.fin_valid[0] && tb.dut.u_acc.fin_last[0],
+      tb.dut.u_acc.u_syn_a.read_q && (tb.dut.u_acc.u_syn_a.round_q == 0),
+      tb.dut.u_acc.vrd_held,
+      tb.dut.u_act.u_seq.go && tb.dut.u_act.u_seq.pass_last_q,
+      tb.dut.u_act.u_seq.await_q
+    };
+  endfunction
 endmodule

@@ -1678,6 +1678,221 @@
                        ));
     endfunction
 
+    // A drain re-check failure of tile 0, timed so that the command processor holds the next
+    // verdict for one cycle while a later tile's last pass is fed. The failure comes when the
+    // last request before the failing pixel has its write response, so each layer moves it by
+    // the write response latency, corrected by the distance the layer before missed.
+    // members, not locals, because Verilator cannot write a local that a forked block reads
+    longint ovl_cycle;
+    longint ovl_fault_at;
+    longint ovl_hold_at;
+    longint ovl_read_at;
+    longint ovl_write_at;
+    longint ovl_rise_at[$];
+    int ovl_pass[$];
+    int ovl_hold_await;
+    int ovl_start_after;
+    int ovl_start_await;
+    int ovl_margin;
+    int ovl_margin_min;
+    int ovl_overlaps;
+
+    // last passes in the order they start: 1 when started with a verdict awaited, 2 when also
+    // the first after the hold
+    task ovl_watch();
+      logic [5:0] state;
+      bit held_q;
+      int pass;
+      held_q = 0;
+      forever begin
+        @(negedge sys.clk);
+        ovl_cycle++;
+        state = tb.inject.overlap_state();
+        if (tb.dut.out_cmd_drain_fault === 1'b1) ovl_fault_at = ovl_cycle;
+        if (state[3] && !held_q) ovl_rise_at.push_back(ovl_cycle);
+        held_q = state[3];
+
+        if (state[3] && tb.dut.cmd_acc_vrd_ready === 1'b0) begin
+          ovl_hold_at = ovl_cycle;
+          ovl_hold_await = int'(state[1:0]);
+          ovl_start_after = -1;
+        end
+        if (state[4]) ovl_read_at = ovl_cycle;
+
+        if (state[2]) begin
+          pass = 0;
+          if (state[1:0] == 2'd1) begin
+            ovl_overlaps++;
+            pass = 1;
+          end
+          if (ovl_hold_at >= 0 && ovl_start_after < 0) begin
+            ovl_start_after = int'(ovl_cycle - ovl_hold_at);
+            ovl_start_await = int'(state[1:0]);
+            pass += 2;
+          end
+          ovl_pass.push_back(pass);
+        end
+
+        // every snapshot of lane 0 is read before the next tile's last pass writes it again
+        if (state[5]) begin
+          mnt_report::check(ovl_write_at < 0 || ovl_read_at > ovl_write_at, $sformatf(
+                            "overlap: lane 0 snapshot of cycle %0d overwritten unread in cycle %0d",
+                            ovl_write_at, ovl_cycle));
+          pass = ovl_pass.size() != 0 ? ovl_pass.pop_front() : 0;
+          if (pass[0] && ovl_read_at >= 0) begin
+            if (ovl_margin_min < 0 || ovl_cycle - ovl_read_at < ovl_margin_min)
+              ovl_margin_min = int'(ovl_cycle - ovl_read_at);
+            if (pass[1]) ovl_margin = int'(ovl_cycle - ovl_read_at);
+          end
+          ovl_write_at = ovl_cycle;
+        end
+      end
+    endtask
+
+    task test_fault_overlap();
+      mnt_layer l;
+      mnt_fault_model m;
+      bit [3:0] code;
+      logic [31:0] old, now;
+      int tile_pixels, overlap_min, last_pixels, pixel, prior, reads, latency, miss, best, hit_await;
+      bit hit;
+      process watch;
+      ovl_overlaps = 0;
+      ovl_margin_min = -1;
+      fault_start();
+      set_irq_enable(4'hf);
+
+      // full single-pass tiles, the last tile with the fewest pixels that may overlap. At N = 8
+      // no pass is that long, so every last pass waits for the verdict before it. At N = 32 the
+      // drain of a full INT8 tile is slower than its pass, so only the second tile of a layer
+      // finds a free bank early enough to overlap.
+      tile_pixels = n == 8 ? mnt_const#(8)::TILE_PIX : mnt_const#(32)::TILE_PIX;
+      overlap_min = n == 8 ? mnt_const#(8)::LAST_OVERLAP_MIN : mnt_const#(32)::LAST_OVERLAP_MIN;
+      last_pixels = (overlap_min <= tile_pixels) ? overlap_min : 5 * n;
+      hit_await = (overlap_min <= tile_pixels) ? 2 : 1;
+      pixel = tile_pixels - 16;
+      latency = 40;
+      hit = 0;
+      for (int layer = 0; layer < 8 && !hit; layer++) begin
+        axi.timing.blat_min = latency;
+        axi.timing.blat_max = latency;
+        l = fault_make(n, n, 1, 1, 0, (3 * tile_pixels + last_pixels) / n, n);
+        m = fault_model(l);
+        prior = fault_inj.retry_jobs;
+        ovl_cycle = 0;
+        ovl_fault_at = -1;
+        ovl_hold_at = -1;
+        ovl_read_at = -1;
+        ovl_write_at = -1;
+        ovl_start_after = -1;
+        ovl_margin = -1;
+        ovl_rise_at.delete();
+        ovl_pass.delete();
+        fork
+          begin
+            watch = process::self();
+            ovl_watch();
+          end
+        join_none
+        fault_push(l);
+
+        // pixel of the drain of tile 0 that fails the re-check
+        repeat (400000) begin
+          @(negedge sys.clk);
+          if (m.observed.exists(0)) break;
+        end
+        reads = 0;
+        repeat (4000) begin
+          @(negedge sys.clk);
+          if (tb.dut.out_acc_rd_en === 1'b1) begin
+            reads++;
+            if (reads == pixel + 1) break;
+          end
+        end
+        mnt_report::check(reads == pixel + 1, "overlap: drain of tile 0 not read");
+        repeat (prm::ACC_RD_LAT) @(negedge sys.clk);
+        tb.inject.corrupt_read(1, 5, old, now);
+        m.drain_tile.push_back(0);
+        m.drain_pixel.push_back(pixel);
+
+        fault_end(l, code, prior);
+        if (watch != null) watch.kill();
+        watch = null;
+        mnt_report::check(code == CODE_OK, "overlap: layer must end OK");
+        mnt_report::check(m.drain_tile.size() == 0, "overlap: the drain re-check did not fail");
+        fault_expect(l, 0, '{VRD_CLEAN, VRD_CLEAN}, "overlap, tile 0");
+        for (int t = 1; t < m.tiles; t++) fault_expect(l, t, '{VRD_CLEAN}, "overlap");
+
+        // distance from the held cycle to the nearest verdict the latency can still reach
+        miss = 0;
+        best = -1;
+        foreach (ovl_rise_at[i]) begin
+          int d;
+          d = int'(ovl_rise_at[i] - (ovl_fault_at + 1));
+          if (latency + d < 8 || latency + d > 500 + 2 * pixel) continue;
+          if (best < 0 || (d < 0 ? -d : d) < best) begin
+            best = d < 0 ? -d : d;
+            miss = d;
+          end
+        end
+        hit = ovl_hold_at >= 0 && ovl_hold_await >= 1;
+        mnt_report::note($sformatf(
+                         "overlap: layer %0d, pixel %0d fails, write latency %0d, drain fault at %0d, verdict %0d cycles from the held cycle%s",
+                         layer, pixel, latency, ovl_fault_at, miss,
+                         ovl_hold_at >= 0 ? $sformatf(", held with %0d verdicts awaited", ovl_hold_await) : ""));
+        if (ovl_hold_at >= 0 && ovl_start_after >= 0)
+          mnt_report::note($sformatf(
+                           "overlap: next last pass %0d cycles after the hold with %0d verdicts awaited%s",
+                           ovl_start_after, ovl_start_await, ovl_margin < 0 ? "" : $sformatf(
+                           ", its lane 0 snapshot written %0d cycles after the read of the one before",
+                           ovl_margin)));
+        if (best < 0 && !hit) break;
+
+        // a long write latency holds up the drains behind it, so a large move is made with the
+        // failing pixel, about two cycles of drain per pixel
+        latency += miss;
+        while (latency > 100 && pixel >= 32) begin
+          pixel -= 16;
+          latency -= 32;
+        end
+        while (latency < 8 && pixel + 16 < tile_pixels) begin
+          pixel += 16;
+          latency += 32;
+        end
+      end
+      axi.timing = new();
+      mnt_report::note($sformatf(
+                       "overlap: %0d last passes started while a verdict was awaited, lane 0 snapshot written at least %0d cycles after the read of the one before",
+                       ovl_overlaps, ovl_margin_min));
+      mnt_report::check(hit, "overlap: no verdict held by the drain fault");
+
+      // two tiles, the second as short as a pass may be and still overlap
+      if (hit_await == 2) begin
+        l = fault_make(n, n, 1, 1, 0, (tile_pixels + last_pixels) / n, n);
+        ovl_cycle = 0;
+        ovl_hold_at = -1;
+        ovl_read_at = -1;
+        ovl_write_at = -1;
+        ovl_pass.delete();
+        ovl_margin_min = -1;
+        fork
+          begin
+            watch = process::self();
+            ovl_watch();
+          end
+        join_none
+        fault_run(l, code);
+        if (watch != null) watch.kill();
+        watch = null;
+        mnt_report::check(code == CODE_OK, "overlap: short last tile, layer must end OK");
+        mnt_report::note($sformatf(
+                         "overlap: last pass of %0d pixels, lane 0 snapshot written %0d cycles after the read of the one before",
+                         last_pixels, ovl_margin_min));
+        mnt_report::check(ovl_margin_min > 0, "overlap: the short last pass did not overlap a verdict");
+      end
+      end_checks();
+    endtask
+
     task test_fault(string name);
       case (name)
         "fault_campaign": test_fault_campaign();
@@ -1700,6 +1915,7 @@
         "fault_pairs": test_fault_pairs();
         "fault_late_wgt": test_fault_late(0);
         "fault_late_side": test_fault_late(1);
+        "fault_overlap": test_fault_overlap();
         "fault_side_last":
         fault_side("tile_last lost at the last pixel", SITE_SIDE_TILE_LAST, 1, -1, -1, 2, 2 * n, n,
                    1, 1, n == 8 ? 16 : 24, n == 8 ? 24 : 32);
