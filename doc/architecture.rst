@@ -89,7 +89,7 @@ The contract between the units rests on the constants below, also in ``rtl/inclu
      - last input sums of a tile to its row reference
    * - ``LAST_OVERLAP_MIN``
      - N + 64
-     - shortest last pass that may start while the previous tile waits for its verdict
+     - shortest last pass that may start while the previous tile waits for its verdict (about N + 27 is needed)
    * - ``ACC_RD_LAT``
      - 2
      - bank read to read data during a drain
@@ -278,6 +278,8 @@ The entries are sized for the passes that can be in flight between the array inp
 Pass starts are at least ``PASS_MIN_PERIOD`` cycles apart, and a shorter pass is followed by idle cycles, so that one pixel of two passes reaches an accumulator lane at least that far apart. The feeder starts a tile's pass only when the rows it reads are resident in the scratchpad, its input-sum buffer is free and the shadow is ready.
 
 The feeder starts a tile's last pass only when no earlier last pass is waiting for its verdict, or when exactly one is and the new pass has at least ``LAST_OVERLAP_MIN`` pixels. A last pass waits for its verdict until ``acc_act_syn_done`` pulses for it. This keeps the accumulator's single row-syndrome snapshot free for the next tile.
+
+The rule holds when a verdict is held, for example in the cycle after a drain fault. Let tile t + 1 start its last pass while tile t waits. The row read of tile t waits only for its column end, its row reference and the take of the verdict of tile t − 1. That verdict has already been counted by ``acc_act_syn_done``, which pulses in the cycle after the take, so its hold ends at least two cycles before the pass starts. The column end and the reference of tile t come within ``ISUM_MAX_LAT`` + ``RCK_MAX_LAT`` = 2N + 20 cycles of the start, and the row read ends eight cycles later. Lane 0 of tile t + 1 writes its snapshot N + 3 cycles after its last pixel, so a last pass of about N + 27 pixels is enough and ``LAST_OVERLAP_MIN`` keeps more than 30 cycles in hand. A held verdict of tile t itself has already finished its row read. At N = 8 no pass reaches ``LAST_OVERLAP_MIN``, so every last pass waits for the verdict before it.
 
 Input sums
 ~~~~~~~~~~

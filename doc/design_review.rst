@@ -190,8 +190,8 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-36
      - The pipeline constants that the budgets rest on (``LAST_OVERLAP_MIN``, ``PASS_MIN_PERIOD``, ``ABORT_IDLE_MAX`` and others) were not given, so the budgets could not be recomputed. With the 48-cycle hold of a waiting verdict, the snapshot of a tile's lane 0 needs a last-pass overlap of 99 cycles at N = 32, and ``LAST_OVERLAP_MIN`` is N + 64 = 96.
      - minor
-     - The constants are listed in the architecture manual. The case that needs 99 cycles has not been shown to occur (a verdict waits only while a drain fault is acted on) and is listed as a known issue.
-     - not covered yet: no test drives a drain fault and a verdict wait into the overlap of a long last pass
+     - The constants are listed in the architecture manual. None needed for the overlap, because the case cannot occur. The verdict whose hold delays the row read of tile t is that of tile t − 1, and the feeder starts the last pass of tile t + 1 only after ``acc_act_syn_done`` has counted that verdict, two cycles after its take at the earliest. A held verdict of tile t itself has finished its row read. The overlap needed is therefore set by the column end and the row reference of tile t alone, about N + 27 cycles, and N + 64 is kept. The accumulator's checker flags a snapshot written before the previous tile's row read has ended (``a_snapshot_free``).
+     - ``fault_overlap_n8`` (a verdict held by a drain fault while the next last pass waits for it), ``fault_overlap_n32`` (a last pass of exactly N + 64 pixels over an awaited verdict, its lane 0 snapshot written 61 cycles after the read of the one before). ``fault_overlap_n32`` is a known issue, because its drain fault does not yet land in the cycle of a verdict
    * - DR-37
      - An INT8 write request for pixels 0 to 15 is presented while the DMA has 8 writes outstanding, and then pixel 20 fails the drain re-check. "The tile's remaining requests are dropped" contradicts the rule that a presented request is held until it is taken.
      - minor

@@ -100,7 +100,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
 - The weight loader's done register has no directed upset test, and an upset count can let the last short burst of a load run up to 15 beats past its end when P·N is not a multiple of 16 (reasoned, not tested).
 - A byte flip in the feeder's skew registers is caught by the exit check (DR-21), but no test injects it.
-- The overlap rule of a tile's last pass (`LAST_OVERLAP_MIN`, 96 cycles at N = 32) is shown sufficient only while a verdict is not held by a drain fault (DR-36).
+- The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
