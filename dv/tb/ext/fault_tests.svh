@@ -1837,8 +1837,9 @@
         end
         hit = ovl_hold_at >= 0 && ovl_hold_await >= 1;
         mnt_report::note($sformatf(
-                         "overlap: layer %0d, pixel %0d fails, write latency %0d, drain fault at %0d, verdict %0d cycles from the held cycle%s",
-                         layer, pixel, latency, ovl_fault_at, miss,
+                         "overlap: layer %0d, pixel %0d fails, write latency %0d, drain fault at %0d, %s%s",
+                         layer, pixel, latency, ovl_fault_at,
+                         best < 0 ? "no verdict within reach" : $sformatf("verdict %0d cycles from the held cycle", miss),
                          ovl_hold_at >= 0 ? $sformatf(", held with %0d verdicts awaited", ovl_hold_await) : ""));
         if (ovl_hold_at >= 0 && ovl_start_after >= 0)
           mnt_report::note($sformatf(
