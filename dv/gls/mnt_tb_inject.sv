@@ -138,4 +138,47 @@ module mnt_tb_inject #(
     now = '0;
   endtask
 
+  task automatic skew_flip(int row, int position, int bit_index, output logic [7:0] old,
+                           output logic [7:0] now);
+    $error("gate level: no skew register to flip");
+    old = '0;
+    now = '0;
+  endtask
+
+  function automatic bit load_open();
+    $error("gate level: no load state to read");
+    return 1'b0;
+  endfunction
+
+  function automatic bit load_done_bit();
+    $error("gate level: no load state to read");
+    return 1'b0;
+  endfunction
+
+  function automatic int load_left();
+    $error("gate level: no load state to read");
+    return 0;
+  endfunction
+
+  task automatic load_done_flip(output logic old, output logic now);
+    $error("gate level: no done register to flip");
+    old = 1'b0;
+    now = 1'b0;
+  endtask
+
+  function automatic bit cause_fail();
+    $error("gate level: no command processor wire to read");
+    return 1'b0;
+  endfunction
+
+  function automatic bit cause_abort();
+    $error("gate level: no command processor wire to read");
+    return 1'b0;
+  endfunction
+
+  function automatic bit cause_bus();
+    $error("gate level: no command processor wire to read");
+    return 1'b0;
+  endfunction
+
 endmodule

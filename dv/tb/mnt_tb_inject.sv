@@ -545,4 +545,79 @@ module mnt_tb_inject #(
     tb.dut.u_cmd.u_sched.u_nest.tile_o = now[$bits(tb.dut.u_cmd.u_sched.u_nest.tile_o)-1:0];
 `endif
   endtask
+
+  // skew registers of the feeder, row r delayed by r cycles, position 0 the newest byte
+  int skew_row;
+  int skew_position;
+  int skew_bit;
+  logic [7:0] skew_old;
+  logic [7:0] skew_now;
+  bit skew_done;
+  event skew_fire;
+
+  for (genvar r = 1; r < N; r++) begin : g_skew
+    always @(skew_fire)
+      if (skew_row == r) begin
+        skew_old = tb.dut.u_act.u_skew.g_row[r].delay_q[8*skew_position+:8];
+        skew_now = skew_old ^ (8'h01 << skew_bit);
+`ifndef VERILATOR
+        tb.dut.u_act.u_skew.g_row[r].delay_q[8*skew_position+:8] = skew_now;
+`endif
+        skew_done = 1'b1;
+      end
+  end
+
+  // one bit of one byte, deposited, so that the byte reaches array row r after r - 1 - position
+  // more edges
+  task automatic skew_flip(int row, int position, int bit_index, output logic [7:0] old,
+                           output logic [7:0] now);
+    skew_row = row;
+    skew_position = position;
+    skew_bit = bit_index;
+    skew_done = 1'b0;
+    skew_old = '0;
+    skew_now = '0;
+    ->skew_fire;
+    fork
+      wait (skew_done);
+      #1;
+    join_any
+    disable fork;
+    old = skew_old;
+    now = skew_now;
+  endtask
+
+  // the weight loader's done register and the counts of its load
+  function automatic bit load_open();
+    return tb.dut.u_wgt.load_open_q;
+  endfunction
+
+  function automatic bit load_done_bit();
+    return tb.dut.u_wgt.load_done_q;
+  endfunction
+
+  function automatic int load_left();
+    return int'(tb.dut.u_wgt.req_left_q);
+  endfunction
+
+  task automatic load_done_flip(output logic old, output logic now);
+    old = tb.dut.u_wgt.load_done_q;
+    now = !old;
+`ifndef VERILATOR
+    tb.dut.u_wgt.load_done_q = now;
+`endif
+  endtask
+
+  // causes that end a layer, as the command processor sees them in the current cycle
+  function automatic bit cause_fail();
+    return tb.dut.u_cmd.u_csr.sched_fail_i;
+  endfunction
+
+  function automatic bit cause_abort();
+    return tb.dut.u_cmd.u_csr.ctrl_abort;
+  endfunction
+
+  function automatic bit cause_bus();
+    return tb.dut.u_cmd.u_csr.dma_cmd_err_valid_i;
+  endfunction
 endmodule

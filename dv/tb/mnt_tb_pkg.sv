@@ -1097,6 +1097,10 @@ package mnt_tb_pkg;
     int stall_bound = 64;
     bit trace;
 
+    // write responses held back, and the next one released answered with SLVERR
+    bit b_hold;
+    bit b_error_next;
+
     function new(virtual mnt_axi_if vif, mnt_mem mem, int n, mnt_rng rng, mnt_watchdog wd);
       this.vif = vif;
       this.mem = mem;
@@ -1345,8 +1349,13 @@ package mnt_tb_pkg;
     endfunction
 
     function void next_b();
+      if (b_hold) return;
       if (b_q.size() == 0 || b_q[0].ready_cycle > cycle || !rng.percent(timing.bvalid_pct)) return;
       cur_b = b_q.pop_front();
+      if (b_error_next) begin
+        cur_b.resp = RESP_SLVERR;
+        b_error_next = 0;
+      end
       if (cur_b.resp == RESP_OKAY) cur_b.resp = ok_resp();
       cur_bvalid = 1;
     endfunction
@@ -3438,6 +3447,7 @@ package mnt_tb_pkg;
 `include "ext/upset_feed_tests.svh"
 `include "ext/upset_wgt_tests.svh"
 `include "ext/upset_cmd_tests.svh"
+`include "ext/upset_review_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3470,6 +3480,7 @@ package mnt_tb_pkg;
         "upset_feed": test_upset_feed();
         "upset_wgt", "upset_wgt_req": test_upset(test);
         "upset_cmd": test_upset_cmd();
+        "upset_skew", "upset_done", "upset_burst", "meet_abort", "meet_bus": test_review(test);
         "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side": test_fault(test);
         "faultsim_patterns": test_faultsim_patterns();
         default: mnt_report::error($sformatf("unknown test %s", test));
