@@ -421,17 +421,30 @@
       end
     endtask
 
+    // shared with the forked stimulus of a layer
+    bit meet_bus;
+    bit meet_hold;
+    longint meet_aim;
+    int meet_passes;
+    longint meet_fed;
+    longint meet_at;
+    bit meet_issued;
+
     // aim < 0 leaves the second cause out, and a bound of 0 holds no tile end
-    task meet_layer(bit bus, bit hold, longint aim_delay, output longint fed, output longint at,
+    task meet_layer(bit bus_cause, bit hold_end, longint aim, output longint fed, output longint at,
                     output bit [3:0] code);
       mnt_layer l;
       bit [127:0] expect_log[$];
       bit [31:0] lstat, st, irq, ea, ea_before, v, uncorr_before;
-      bit seen, empty, held, issued, met;
+      bit seen, empty, met;
       int target;
       process helper;
+      meet_bus = bus_cause;
+      meet_hold = hold_end;
+      meet_aim = aim;
       l = hang_make(n, n, 3, 1, 1, n == 8 ? 16 : 32, n == 8 ? 16 : 32, 0);
       target = 2;
+      meet_passes = l.model.passes;
       rd(REG_ERR_ADDR, ea_before);
       rd(REG_CNT_UNCORR, uncorr_before);
       fault_log.delete();
@@ -439,47 +452,45 @@
       fault_drain_busy = 0;
       cause_first = '{-1, -1, -1};
       cause_watching = 1;
-      axi.b_hold = bus && aim_delay >= 0;
-      held = 0;
-      issued = 0;
-      fed = -1;
-      at = -1;
+      axi.b_hold = meet_bus && meet_aim >= 0;
+      meet_issued = 0;
+      meet_fed = -1;
+      meet_at = -1;
       push(l);
       fork
         begin
           longint start, nominal;
           helper = process::self();
-          hang_wait_pass(target, l.model.passes - 1);
+          hang_wait_pass(2, meet_passes - 1);
           start = progress.cycle;
-          fed = start + progress.pass_pixels - 1;
-          nominal = fed + (n + 2) + n + 1;
+          meet_fed = start + progress.pass_pixels - 1;
+          nominal = meet_fed + (n + 2) + n + 1;
           tb.inject.array_checks(0);
-          if (hold) begin
+          if (meet_hold) begin
             repeat (nominal - 4 - start) @(negedge sys.clk);
             tb.inject.hold_tile_end(1);
-            held = 1;
             repeat (9) @(negedge sys.clk);
             tb.inject.hold_tile_end(0);
           end
-          if (aim_delay >= 0) begin
+          if (meet_aim >= 0) begin
             // the write error leaves the memory model in the cycle after it is released, and
             // the abort's access phase comes two edges after the write is called
-            while (progress.cycle < fed + aim_delay - 2) @(negedge sys.clk);
-            at = progress.cycle;
-            if (bus) begin
+            while (progress.cycle < meet_fed + meet_aim - 2) @(negedge sys.clk);
+            meet_at = progress.cycle;
+            if (meet_bus) begin
               axi.b_error_next = 1;
               axi.b_hold = 0;
             end else begin
               wr(REG_CTRL, 32'h1 << CTRL_ABORT);
             end
           end
-          issued = 1;
+          meet_issued = 1;
         end
       join_none
 
       // the register polling of the end waits until the second cause is out, because a poll
       // would delay the abort's write on the bus
-      for (int c = 0; c < 4 * prm::TILE_VERDICT_MAX + 8000 && !issued; c++) @(negedge sys.clk);
+      for (int c = 0; c < 4 * prm::TILE_VERDICT_MAX + 8000 && !meet_issued; c++) @(negedge sys.clk);
       axi.b_hold = 0;
       wait_end(l, lstat, seen, 4 * prm::TILE_VERDICT_MAX + 8000);
       mnt_report::check(!axi.b_error_next, $sformatf(
@@ -490,6 +501,8 @@
       helper = null;
       tb.inject.hold_tile_end(0);
       cause_watching = 0;
+      fed = meet_fed;
+      at = meet_at;
       code = 4'hf;
       if (!seen) begin
         mnt_report::error($sformatf("%s: the layer did not end", l.name));
@@ -509,11 +522,11 @@
 
       // expected code from the order in which the causes reached the command processor
       met = 0;
-      if (cause_first[0] >= 0 && cause_first[bus ? 2 : 1] >= 0)
-        met = cause_first[0] == cause_first[bus ? 2 : 1];
+      if (cause_first[0] >= 0 && cause_first[meet_bus ? 2 : 1] >= 0)
+        met = cause_first[0] == cause_first[meet_bus ? 2 : 1];
       expect_log.delete();
       if (cause_first[0] >= 0 &&
-          (cause_first[bus ? 2 : 1] < 0 || cause_first[0] <= cause_first[bus ? 2 : 1])) begin
+          (cause_first[meet_bus ? 2 : 1] < 0 || cause_first[0] <= cause_first[meet_bus ? 2 : 1])) begin
         mnt_report::check(code == CODE_UNCORRECTABLE, $sformatf(
                           "%s: code %s, the bound passed %s", l.name, code_name(code),
                           met ? "in the cycle of the other cause" : "first"));
@@ -527,12 +540,12 @@
         rd(REG_STATUS, st);
         mnt_report::check(st[STATUS_HALTED] && st[STATUS_FAULT] && probe.fault === 1'b1, $sformatf(
                           "%s: STATUS %h, fault_o %b", l.name, st, probe.fault));
-      end else if (cause_first[bus ? 2 : 1] >= 0) begin
-        mnt_report::check(code == (bus ? CODE_WR_SLVERR : CODE_ABORTED), $sformatf(
+      end else if (cause_first[meet_bus ? 2 : 1] >= 0) begin
+        mnt_report::check(code == (meet_bus ? CODE_WR_SLVERR : CODE_ABORTED), $sformatf(
                           "%s: code %s, the %s came first", l.name, code_name(code),
-                          bus ? "write error" : "abort"));
+                          meet_bus ? "write error" : "abort"));
         mnt_report::check(probe.fault === 1'b0, $sformatf("%s: fault_o %b", l.name, probe.fault));
-        if (bus) begin
+        if (meet_bus) begin
           mnt_report::check(lstat[LSTAT_CLIENT_LSB+:LSTAT_CLIENT_W] == prm::CLIENT_WRITE &&
                                 l.err_seen, $sformatf(
                             "%s: LAYER_STATUS client %0d", l.name,
@@ -557,7 +570,7 @@
       mnt_report::check(irq == v, $sformatf("%s: IRQ_STATUS %h, expected %h", l.name, irq, v));
       wr(REG_IRQ_STATUS, 32'hf);
       sb.check_image(l, 0);
-      mnt_report::check(fault_tile_bytes(l, target, 0) == 0 || !hold, $sformatf(
+      mnt_report::check(fault_tile_bytes(l, target, 0) == 0 || !meet_hold, $sformatf(
                         "%s: %0d bytes of tile %0d written", l.name, fault_tile_bytes(l, target, 0),
                         target));
       if (code != CODE_OK) begin
