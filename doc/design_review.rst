@@ -116,7 +116,7 @@ The architecture was reviewed before design work by readers who had only the req
      - A byte flips in the feeder's skew registers. The array, its checksum column and the row sums all take the same wrong byte, so every syndrome is zero and the wrong value is written as clean.
      - serious
      - The pass total for the exit check is summed from the driven word before the skew, so the total of the bytes leaving the array differs from it.
-     - not covered yet: the skew registers have no injection site
+     - ``upset_skew_n8`` and ``upset_skew_n32`` (one bit of a skew byte at a valid pixel, flipped again on the retry in every fourth layer)
    * - DR-22
      - The array reports a checker fault for bank 0 after the verdict of bank 0's tile has been decided as CLEAN but before the command processor takes it. The flag is cleared with the take, the verdict stays CLEAN and the tile is written as good data.
      - serious
@@ -156,7 +156,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The weight loader's done register flips while a load runs. The command processor marks the k-group resident, and passes read slots that still hold an earlier k-group's weights with their own filter entries, so nothing is flagged.
      - serious
      - Done is given only for an open load command and only from the idle state, and the load state leaves idle only while a command is open.
-     - not covered yet: no regression test flips the done register, which by reasoning can only be set from the idle state of an open load
+     - ``upset_done_n8`` and ``upset_done_n32`` (the done register flipped as a load starts, while it runs, during its done pulse, between loads and after the last load)
    * - DR-30
      - Read error beats stream back to back for longer than 64 cycles while a write error waits at the head of the DMA's response queue. A read error takes the report port in every cycle, so the write error never leaves, the queue fills and BREADY stays low for as long as the read errors last (87 cycles in one top-level run).
      - minor
@@ -201,7 +201,7 @@ The architecture was reviewed before design work by readers who had only the req
      - A second failure of a tile, or a passed bound, in the same cycle as an error response or CTRL.ABORT: the interface specification gave no layer code for it.
      - minor
      - The requests-that-meet table of the interface specification gives the outcome: UNCORRECTABLE with ``fault_o``, and a later cause is ignored once the layer aborts.
-     - not covered yet: no test makes the two meet in one cycle
+     - ``upset_meet_abort_n8``, ``upset_meet_abort_n32`` and ``upset_meet_bus_n8`` (a passed tile bound one cycle before, in the same cycle as and one cycle after CTRL.ABORT or a write error). No test makes a second failure of a tile meet either cause, and the write error is not made to meet at N = 32
    * - DR-39
      - Two corrupted data accumulators in one tile that share a lane, a pixel, or whose values cancel in their shared row or column (e2 = −e1), or that come from MAC outputs of different passes. The fault campaign drew pairs only at different lanes and pixels, so a pair that would be corrected was never tried.
      - serious

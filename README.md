@@ -98,8 +98,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more hold a pixel-index bit of the first accumulator lane, which makes every lane write the same wrong word. Neither the syndromes nor the drain re-check see that, so a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The last two hold the accumulator's drain bank select, whose first changed tile is flagged. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
 - The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
-- The weight loader's done register has no directed upset test, and an upset count can let the last short burst of a load run up to 15 beats past its end when P·N is not a multiple of 16 (reasoned, not tested).
-- A byte flip in the feeder's skew registers is caught by the exit check (DR-21), but no test injects it.
+- An upset of the weight loader's request count while the last, short burst of a load is presented lets that burst run past the end of the load, by up to 8 beats in `upset_burst_n8` (P·N = 72 or 216 at N = 8). For the last k-group the burst reads past the end of the weight blob, which the interface specification does not allow (`upset_burst_n8`, known). Every such layer still ended UNCORRECTABLE through the stall bound with no wrong byte written and no weight slot outside the load written. At N = 32 every load is a whole number of 16-beat bursts, so the case does not arise there.
 - The overlap rule of a tile's last pass (`LAST_OVERLAP_MIN`, 96 cycles at N = 32) is shown sufficient only while a verdict is not held by a drain fault (DR-36).
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
