@@ -2947,6 +2947,7 @@ package mnt_tb_pkg;
 `include "ext/cases_classes.svh"
 `include "ext/perf_classes.svh"
 `include "ext/hang_classes.svh"
+`include "ext/meet_classes.svh"
 
   class mnt_tests extends mnt_env;
 
@@ -3438,6 +3439,8 @@ package mnt_tb_pkg;
 `include "ext/upset_feed_tests.svh"
 `include "ext/upset_wgt_tests.svh"
 `include "ext/upset_cmd_tests.svh"
+`include "ext/meet_tests.svh"
+`include "ext/wrap_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3472,6 +3475,11 @@ package mnt_tb_pkg;
         "upset_cmd": test_upset_cmd();
         "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side": test_fault(test);
         "faultsim_patterns": test_faultsim_patterns();
+        "meet_err_abort": test_meet_err_abort();
+        "meet_rd_wr_err": test_meet_rd_wr_err();
+        "meet_log_order": test_meet_log_order();
+        "wrap": test_wrap();
+        "edge_s2": test_edge_s2();
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
       report_verdicts();

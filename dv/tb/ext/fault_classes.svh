@@ -152,6 +152,7 @@
     int tile;
     int attempt;
     bit drain;
+    tb_time t;
     mnt_verdict v;
   endclass
 
@@ -167,9 +168,19 @@
     int drain_tile[$];
     int drain_pixel[$];
     int drain_any[$];
+    tb_time period;
 
     function new(mnt_layer_cfg cfg);
       super.new(cfg);
+    endfunction
+
+    // a verdict taken in the cycle of a drain fault is logged ahead of it. Drain faults are
+    // sampled in mid-cycle and verdicts at the edge that ends the cycle.
+    function void record(mnt_fault_record rec);
+      rec.t = $time;
+      if (!rec.drain && history.size() > 0 && history[$].drain && history[$].t + period > rec.t)
+        history.insert(history.size() - 1, rec);
+      else history.push_back(rec);
     endfunction
 
     // a failed drain re-check of the tile's latest attempt, at the first pixel that fails
@@ -184,7 +195,7 @@
       rec.v.lane = 0;
       rec.v.pixel = pixel;
       rec.v.syndrome = 32'h1 << CHK_SRC_DRAIN;
-      history.push_back(rec);
+      record(rec);
     endfunction
 
     function mnt_fault_effect effect(int tile, int attempt);
@@ -270,7 +281,7 @@
         rec.v.pixel = 0;
         rec.v.syndrome = rec.v.syndrome | check_bits;
       end
-      history.push_back(rec);
+      record(rec);
       return rec.v;
     endfunction
 

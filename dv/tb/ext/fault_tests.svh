@@ -35,6 +35,7 @@
       for (int i = 0; i < DESC_WORDS; i++) mem.wr32(cfg.desc_addr + 4 * i, l.desc[i]);
       if (!l.valid) mnt_report::error({"fault test layer is not legal: ", cfg.str()});
       m = new(cfg);
+      m.period = period;
       m.sum_w = fault_inj.sum_w;
       m.ck_sum_w = fault_inj.ck_sum_w;
       l.model = m;

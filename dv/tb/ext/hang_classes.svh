@@ -22,7 +22,7 @@
       rec.v.lane = int'(tb.dut.acc_cmd_vrd_lane);
       rec.v.pixel = int'(tb.dut.acc_cmd_vrd_pixel);
       rec.v.syndrome = tb.dut.acc_cmd_vrd_syndrome;
-      history.push_back(rec);
+      record(rec);
       return rec.v;
     endfunction
   endclass
