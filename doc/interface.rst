@@ -221,7 +221,7 @@ A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYC
      - UNCORRECTABLE
      - a tile failed its checks twice, or a progress bound was passed
 
-LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error of a layer is recorded. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
+LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error response of a layer is recorded, the first by the cycle of its handshake. A write error response can wait inside the block while read error responses arrive, but it is held only behind a read error of the same cycle, which is recorded in its place. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
 
 CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes every address from the queue and does not affect a running layer. CTRL.RESUME clears HALTED. CTRL.FAULT_CLR sets ``fault_o`` low. Several bits may be written at once, and each takes effect.
 
@@ -508,6 +508,12 @@ Requests that meet
      - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written
    * - an error response, CTRL.ABORT, a second failure or a passed progress bound while the layer is already ending through the clean abort
      - ignored, the layer keeps the code of the first cause
+   * - an error response whose handshake is in the cycle of the access phase of CTRL.ABORT
+     - the layer ends with the code of the bus error, and LAYER_STATUS bits 10:8 and ERR_ADDR are written for it
+   * - a read error response and a write error response in the same cycle
+     - the layer ends with the read error's code (RD_SLVERR or RD_DECERR), LAYER_STATUS bits 10:8 give the read client, and ERR_ADDR the start address of the read burst
+   * - a verdict that gives an error-log entry, taken in the cycle in which a failed drain re-check of another tile is reported
+     - both entries are appended, the verdict's entry first
 
 AXI master
 ----------
