@@ -290,7 +290,9 @@
       int pixel, reads, prior, at_vrd, at_drain;
       ok = 0;
       offset = 0;
-      pixel = 5 * n;
+      // the requests before the pixel stay within the outstanding writes, so that the drain fault
+      // moves one cycle per cycle of latency
+      pixel = n == 8 ? 5 * n : 100;
       axi.timing.blat_min = lat;
       axi.timing.blat_max = lat;
       l = meet_fault_twin(meet_shape, meet_index++);
@@ -355,7 +357,7 @@
     endtask
 
     task test_meet_log_order();
-      int lat, offset, runs, met;
+      int lat, offset, last, runs, met;
       bit ok;
       meet_start();
       fault_start();
@@ -371,7 +373,10 @@
         meet_log_run(lat, offset, ok);
         if (!ok) break;
         if (offset == 0) met = lat;
-        else lat = lat + offset > 1 ? lat + offset : 1;
+        else if (offset < 0 && lat + offset < 1) lat = 1;
+        else if (runs > 0 && (offset < 0) != (last < 0)) lat = lat + offset / 2;
+        else lat = lat + offset;
+        last = offset;
       end
       mnt_report::check(met >= 0, "no verdict met a drain fault in its cycle");
       if (met >= 0) begin
