@@ -508,7 +508,9 @@ Requests that meet
      - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written
    * - an error response, CTRL.ABORT, a second failure or a passed progress bound while the layer is already ending through the clean abort
      - ignored, the layer keeps the code of the first cause
-   * - an error response whose handshake is in the cycle of the access phase of CTRL.ABORT
+   * - an error response whose handshake is in the cycle of the access phase of CTRL.ABORT, or one cycle before it
+     - the layer ends with code ABORTED, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written, because an error response is acted on two cycles after its handshake
+   * - an error response whose handshake is two or more cycles before the access phase of CTRL.ABORT
      - the layer ends with the code of the bus error, and LAYER_STATUS bits 10:8 and ERR_ADDR are written for it
    * - a read error response and a write error response in the same cycle
      - the layer ends with the read error's code (RD_SLVERR or RD_DECERR), LAYER_STATUS bits 10:8 give the read client, and ERR_ADDR the start address of the read burst

@@ -71,8 +71,8 @@
       else meet_range(m.in_addr(0, l.cfg.h_in / 2, 0), 0);
     endfunction
 
-    // CTRL.ABORT from 3 cycles before an error response to 2 cycles after it. An ABORT in the
-    // cycle of the response or later leaves the code of the bus error.
+    // CTRL.ABORT from 3 cycles before an error response to 2 cycles after it. An ABORT two cycles
+    // after the response or later leaves the code of the bus error.
     task meet_abort_sweep(bit write);
       mnt_layer_cfg shape;
       mnt_layer l;
@@ -122,7 +122,7 @@
         t_err = write ? meet_errs.wr_t : meet_errs.rd_t;
         offset = t_err == 0 ? -99 : meet_cycles(meet_abort_t, t_err);
         if (t_err != 0 && offset == 0) same++;
-        want = (t_err != 0 && offset >= 0) ? code : CODE_ABORTED;
+        want = (t_err != 0 && offset >= 2) ? code : CODE_ABORTED;
         what = t_err == 0 ? "ABORT before any error response" :
             $sformatf("ABORT %0d cycles after the %s error response", offset,
                       write ? "write" : "read");

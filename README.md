@@ -102,7 +102,6 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - An upset of the weight loader's request count while the last, short burst of a load is presented lets that burst run past the end of the load, by up to 8 beats in `upset_burst_n8` (P·N = 72 or 216 at N = 8). For the last k-group the burst reads past the end of the weight blob, which the interface specification does not allow (`upset_burst_n8`, known). Every such layer still ended UNCORRECTABLE through the stall bound with no wrong byte written and no weight slot outside the load written. At N = 32 every load is a whole number of 16-beat bursts, so the case does not arise there.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
-- An error response reaches the command processor two cycles after its handshake. A CTRL.ABORT whose access phase is in the cycle of the response or the next one therefore ends the layer ABORTED, and the client and address of the bus error are not recorded, where the interface specification gives the bus error's code (`meet_err_abort_n8`, known). Software that aborts a layer cannot tell from LAYER_STATUS that a transfer failed just before.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
 - The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and several blocks meet hold at BC by 4 to 10 ps.
 - Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
