@@ -19,6 +19,13 @@ module mnt_acc #(
     input wire arr_acc_end_valid_i,
     input wire arr_acc_end_bank_i,
 
+    input wire                   arr_acc_ck_valid_i,
+    input wire                   arr_acc_ck_pass_first_i,
+    input wire                   arr_acc_ck_tile_first_i,
+    input wire                   arr_acc_ck_tile_last_i,
+    input wire                   arr_acc_ck_bank_i,
+    input wire [$clog2(8*N)-1:0] arr_acc_ck_pixel_i,
+
     input wire       arr_acc_fault_valid_i,
     input wire       arr_acc_fault_bank_i,
     input wire [3:0] arr_acc_fault_src_i,
@@ -56,7 +63,7 @@ module mnt_acc #(
 
   wire clear = cmd_abort_i || cmd_layer_start_i;
 
-  // lane interconnect, the checksum lane has no next lane
+  // lane interconnect, the checksum lane takes the array's check point instead of lane N - 1
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] sb_valid;
   wire [LANES-1:0] sb_pass_first;
@@ -112,6 +119,13 @@ module mnt_acc #(
         assign in_tile_last = arr_acc_tile_last_i;
         assign in_bank = arr_acc_bank_i;
         assign in_pixel = arr_acc_pixel_i;
+      end else if (lane == N) begin : g_tap
+        assign in_valid = arr_acc_ck_valid_i;
+        assign in_pass_first = arr_acc_ck_pass_first_i;
+        assign in_tile_first = arr_acc_ck_tile_first_i;
+        assign in_tile_last = arr_acc_ck_tile_last_i;
+        assign in_bank = arr_acc_ck_bank_i;
+        assign in_pixel = arr_acc_ck_pixel_i;
       end else begin : g_link
         assign in_valid = sb_valid[lane-1];
         assign in_pass_first = sb_pass_first[lane-1];
@@ -450,6 +464,7 @@ module mnt_acc #(
   // drain read
   reg rd_en_q;
   reg rd_bank_q;
+  reg rd_check_bank_q;
   reg [LANES*ACC_W-1:0] rd_data_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -466,12 +481,23 @@ module mnt_acc #(
     end
   end
 
+  // The checksum word has a bank select of its own, so a wrong select returns words of two banks
+  // and fails the drain re-check. The reset keeps synthesis from merging it with rd_bank_q.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_check_bank_q <= 1'b0;
+    end else if (out_acc_rd_en_i) begin
+      rd_check_bank_q <= out_acc_rd_bank_i;
+    end
+  end
+
   integer word;
   always @(posedge clk_i) begin
     if (rd_en_q) begin
-      for (word = 0; word < LANES; word = word + 1) begin
+      for (word = 0; word < N; word = word + 1) begin
         rd_data_q[word*ACC_W+:ACC_W] <= ram_rdata[(word*BANKS+rd_bank_q)*ACC_W+:ACC_W];
       end
+      rd_data_q[N*ACC_W+:ACC_W] <= ram_rdata[(N*BANKS+rd_check_bank_q)*ACC_W+:ACC_W];
     end
   end
 

@@ -17,6 +17,13 @@ module mnt_acc_chk #(
     input logic                   arr_acc_end_valid_i,
     input logic                   arr_acc_end_bank_i,
 
+    input logic                   arr_acc_ck_valid_i,
+    input logic                   arr_acc_ck_pass_first_i,
+    input logic                   arr_acc_ck_tile_first_i,
+    input logic                   arr_acc_ck_tile_last_i,
+    input logic                   arr_acc_ck_bank_i,
+    input logic [$clog2(8*N)-1:0] arr_acc_ck_pixel_i,
+
     input logic       arr_acc_fault_valid_i,
     input logic       arr_acc_fault_bank_i,
     input logic [3:0] arr_acc_fault_src_i,
@@ -373,6 +380,45 @@ module mnt_acc_chk #(
   a_pass_start :
   assert property (p_pass_start);
 
+  // the checksum lane's own sideband is the head sideband N cycles later
+  localparam int SIDE_W = PIX_W + 5;
+
+  logic [SIDE_W-1:0] head_line_q[N];
+  wire [SIDE_W-1:0] head_side = {
+    arr_acc_valid_i,
+    arr_acc_pass_first_i,
+    arr_acc_tile_first_i,
+    arr_acc_tile_last_i,
+    arr_acc_bank_i,
+    arr_acc_pixel_i
+  };
+  wire [SIDE_W-1:0] check_side = {
+    arr_acc_ck_valid_i,
+    arr_acc_ck_pass_first_i,
+    arr_acc_ck_tile_first_i,
+    arr_acc_ck_tile_last_i,
+    arr_acc_ck_bank_i,
+    arr_acc_ck_pixel_i
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < N; stage++) head_line_q[stage] <= '0;
+    end else begin
+      head_line_q[0] <= head_side;
+      for (int stage = 1; stage < N; stage++) head_line_q[stage] <= head_line_q[stage-1];
+    end
+  end
+
+  wire [SIDE_W-1:0] head_late = head_line_q[N-1];
+
+  property p_check_side;
+    @(posedge clk_i) disable iff (!checking)
+    check_side[SIDE_W-1] == head_late[SIDE_W-1] && (!check_side[SIDE_W-1] || check_side == head_late);
+  endproperty
+  a_check_side :
+  assert property (p_check_side);
+
   // one pixel of two passes reaches a lane at least PASS_MIN_PERIOD apart
   longint cycle_q;
   longint seen_q  [2][TILE_PIX];
@@ -485,49 +531,55 @@ endmodule
 bind mnt_acc mnt_acc_chk #(
     .N(N)
 ) u_chk (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .cmd_layer_start_i     (cmd_layer_start_i),
-    .cmd_abort_i           (cmd_abort_i),
-    .acc_idle_o            (acc_idle_o),
-    .arr_acc_valid_i       (arr_acc_valid_i),
-    .arr_acc_pass_first_i  (arr_acc_pass_first_i),
-    .arr_acc_tile_first_i  (arr_acc_tile_first_i),
-    .arr_acc_tile_last_i   (arr_acc_tile_last_i),
-    .arr_acc_bank_i        (arr_acc_bank_i),
-    .arr_acc_pixel_i       (arr_acc_pixel_i),
-    .arr_acc_end_valid_i   (arr_acc_end_valid_i),
-    .arr_acc_end_bank_i    (arr_acc_end_bank_i),
-    .arr_acc_fault_valid_i (arr_acc_fault_valid_i),
-    .arr_acc_fault_bank_i  (arr_acc_fault_bank_i),
-    .arr_acc_fault_src_i   (arr_acc_fault_src_i),
-    .wgt_acc_fault_valid_i (wgt_acc_fault_valid_i),
-    .wgt_acc_fault_bank_i  (wgt_acc_fault_bank_i),
-    .rck_acc_valid_i       (rck_acc_valid_i),
-    .acc_rck_ready_o       (acc_rck_ready_o),
-    .rck_acc_ref_i         (rck_acc_ref_i),
-    .rck_acc_bank_i        (rck_acc_bank_i),
-    .acc_cmd_vrd_valid_o   (acc_cmd_vrd_valid_o),
-    .cmd_acc_vrd_ready_i   (cmd_acc_vrd_ready_i),
-    .acc_cmd_vrd_bank_o    (acc_cmd_vrd_bank_o),
-    .acc_cmd_vrd_kind_o    (acc_cmd_vrd_kind_o),
-    .acc_cmd_vrd_lane_o    (acc_cmd_vrd_lane_o),
-    .acc_cmd_vrd_pixel_o   (acc_cmd_vrd_pixel_o),
-    .acc_cmd_vrd_syndrome_o(acc_cmd_vrd_syndrome_o),
-    .acc_act_syn_done_o    (acc_act_syn_done_o),
-    .out_acc_rd_en_i       (out_acc_rd_en_i),
-    .out_acc_rd_bank_i     (out_acc_rd_bank_i),
-    .fin_valid             (fin_valid),
-    .fin_last              (fin_last),
-    .check_fin_bank        (check_fin_bank),
-    .snap_read             (u_syn_a.read_last),
-    .fix_wr_en             (fix_wr_en),
-    .fix_bank              (fix_bank),
-    .fix_check             (fix_check),
-    .fix_pixel             (fix_pixel),
-    .vrd_held              (vrd_held),
-    .vrd_repair            (vrd_repair),
-    .vrd_pixel_q           (u_vrd.vrd_pixel_q),
-    .eval_busy_q           (u_vrd.eval_busy_q),
-    .eval_bank_q           (u_vrd.eval_bank_q)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .cmd_layer_start_i      (cmd_layer_start_i),
+    .cmd_abort_i            (cmd_abort_i),
+    .acc_idle_o             (acc_idle_o),
+    .arr_acc_valid_i        (arr_acc_valid_i),
+    .arr_acc_pass_first_i   (arr_acc_pass_first_i),
+    .arr_acc_tile_first_i   (arr_acc_tile_first_i),
+    .arr_acc_tile_last_i    (arr_acc_tile_last_i),
+    .arr_acc_bank_i         (arr_acc_bank_i),
+    .arr_acc_pixel_i        (arr_acc_pixel_i),
+    .arr_acc_end_valid_i    (arr_acc_end_valid_i),
+    .arr_acc_end_bank_i     (arr_acc_end_bank_i),
+    .arr_acc_ck_valid_i     (arr_acc_ck_valid_i),
+    .arr_acc_ck_pass_first_i(arr_acc_ck_pass_first_i),
+    .arr_acc_ck_tile_first_i(arr_acc_ck_tile_first_i),
+    .arr_acc_ck_tile_last_i (arr_acc_ck_tile_last_i),
+    .arr_acc_ck_bank_i      (arr_acc_ck_bank_i),
+    .arr_acc_ck_pixel_i     (arr_acc_ck_pixel_i),
+    .arr_acc_fault_valid_i  (arr_acc_fault_valid_i),
+    .arr_acc_fault_bank_i   (arr_acc_fault_bank_i),
+    .arr_acc_fault_src_i    (arr_acc_fault_src_i),
+    .wgt_acc_fault_valid_i  (wgt_acc_fault_valid_i),
+    .wgt_acc_fault_bank_i   (wgt_acc_fault_bank_i),
+    .rck_acc_valid_i        (rck_acc_valid_i),
+    .acc_rck_ready_o        (acc_rck_ready_o),
+    .rck_acc_ref_i          (rck_acc_ref_i),
+    .rck_acc_bank_i         (rck_acc_bank_i),
+    .acc_cmd_vrd_valid_o    (acc_cmd_vrd_valid_o),
+    .cmd_acc_vrd_ready_i    (cmd_acc_vrd_ready_i),
+    .acc_cmd_vrd_bank_o     (acc_cmd_vrd_bank_o),
+    .acc_cmd_vrd_kind_o     (acc_cmd_vrd_kind_o),
+    .acc_cmd_vrd_lane_o     (acc_cmd_vrd_lane_o),
+    .acc_cmd_vrd_pixel_o    (acc_cmd_vrd_pixel_o),
+    .acc_cmd_vrd_syndrome_o (acc_cmd_vrd_syndrome_o),
+    .acc_act_syn_done_o     (acc_act_syn_done_o),
+    .out_acc_rd_en_i        (out_acc_rd_en_i),
+    .out_acc_rd_bank_i      (out_acc_rd_bank_i),
+    .fin_valid              (fin_valid),
+    .fin_last               (fin_last),
+    .check_fin_bank         (check_fin_bank),
+    .snap_read              (u_syn_a.read_last),
+    .fix_wr_en              (fix_wr_en),
+    .fix_bank               (fix_bank),
+    .fix_check              (fix_check),
+    .fix_pixel              (fix_pixel),
+    .vrd_held               (vrd_held),
+    .vrd_repair             (vrd_repair),
+    .vrd_pixel_q            (u_vrd.vrd_pixel_q),
+    .eval_busy_q            (u_vrd.eval_busy_q),
+    .eval_bank_q            (u_vrd.eval_bank_q)
 );

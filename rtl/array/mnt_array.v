@@ -36,6 +36,13 @@ module mnt_array #(
     output wire                        arr_acc_end_valid_o,
     output wire                        arr_acc_end_bank_o,
 
+    output wire                   arr_acc_ck_valid_o,
+    output wire                   arr_acc_ck_pass_first_o,
+    output wire                   arr_acc_ck_tile_first_o,
+    output wire                   arr_acc_ck_tile_last_o,
+    output wire                   arr_acc_ck_bank_o,
+    output wire [$clog2(8*N)-1:0] arr_acc_ck_pixel_o,
+
     output wire       arr_acc_fault_valid_o,
     output wire       arr_acc_fault_bank_o,
     output wire [3:0] arr_acc_fault_src_o,
@@ -260,6 +267,27 @@ module mnt_array #(
   assign arr_acc_tile_last_o = side_tile_last[ARR_OUT_LAT];
   assign arr_acc_bank_o = side_bank[ARR_OUT_LAT];
   assign arr_acc_pixel_o = side_pixel[ARR_OUT_LAT*PIX_W+:PIX_W];
+
+  // The checksum lane takes its sideband from the check point, not from the accumulator's lane
+  // chain, so a wrong pixel or bank in the data lanes leaves the checksum word where it belongs
+  // and the drain re-check fails. The head decision travels as head_ok alone, because a copy of
+  // head_take would equal the lane valids and be merged with them by synthesis.
+  reg [N-1:0] head_keep_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_keep_q <= {N{1'b0}};
+    end else begin
+      head_keep_q <= {head_keep_q[N-2:0], head_ok};
+    end
+  end
+
+  assign arr_acc_ck_valid_o = side_valid[SIDE_DEPTH] && head_keep_q[N-1];
+  assign arr_acc_ck_pass_first_o = side_first[SIDE_DEPTH];
+  assign arr_acc_ck_tile_first_o = side_tile_first[SIDE_DEPTH];
+  assign arr_acc_ck_tile_last_o = side_tile_last[SIDE_DEPTH];
+  assign arr_acc_ck_bank_o = side_bank[SIDE_DEPTH];
+  assign arr_acc_ck_pixel_o = side_pixel[SIDE_DEPTH*PIX_W+:PIX_W];
 
   // taps behind each row's checksum cell
   wire [WORD_W-1:0] exit_act;
