@@ -42,6 +42,14 @@ module mnt_tb_inject #(
     $error("gate level: no shadow ready to hold");
   endtask
 
+  task automatic hold_lane_pixel(bit on);
+    $error("gate level: no lane pixel to hold");
+  endtask
+
+  task automatic hold_drain_bank(bit on);
+    $error("gate level: no drain bank select to hold");
+  endtask
+
   task automatic feed_flip(int field, bit whole, output logic [4:0] old, output logic [4:0] now);
     $error("gate level: no feeder flag to flip");
     old = '0;

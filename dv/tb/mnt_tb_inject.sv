@@ -223,6 +223,18 @@ module mnt_tb_inject #(
     else release tb.dut.wgt_act_shadow_ready;
   endtask
 
+  // a stuck pixel bit of the first accumulator lane, which every data lane passes on, and a
+  // stuck drain bank select of the data lanes
+  task automatic hold_lane_pixel(bit on);
+    if (on) force tb.dut.u_acc.g_lane[0].u_lane.pixel_s1[0] = 1'b0;
+    else release tb.dut.u_acc.g_lane[0].u_lane.pixel_s1[0];
+  endtask
+
+  task automatic hold_drain_bank(bit on);
+    if (on) force tb.dut.u_acc.rd_bank_q = 1'b0;
+    else release tb.dut.u_acc.rd_bank_q;
+  endtask
+
   // The feeder's pass flags on their way to the array. The walk's output stage alone changes one
   // pixel, and every stage together with the walk register changes the rest of the pass, as an
   // upset of the walk register before the pass's first pixel left it would.
