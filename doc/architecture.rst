@@ -310,6 +310,10 @@ Accumulator and verdict
 
 Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives.
 
+The data lanes pass the sideband (valid, pass first, tile first and last, bank and pixel) from lane to lane, one register per lane. The checksum lane does not take it from lane N − 1. It takes the sideband of the array's check point behind the checksum cell of the last row (``arr_acc_ck_*``), which carries the same pixel in the same cycle and which the array compares with its own pixel count and pass record. A wrong pixel or bank in the data lanes' chain therefore writes the data words and the checksum word to different places, and the drain re-check fails even when the syndromes, which are formed from the accumulation stream, are clean.
+
+The checksum lane's valid is the array's head decision carried to the check point, so the checksum lane writes exactly the pixels that the data lanes write. The ungated valid of the check point was not used, because the checksum lane would then write the pixels of a pass that the head drops, for example a stray pass into a bank that the output stage is draining, which breaks the bank ownership and fails the drain of a good tile. The decision is carried as its own delay line of ``head_ok``. A delayed copy of the presented valid would be equal to the data lanes' valid registers and would be merged with them by synthesis.
+
 Row syndromes are formed when the tile's row reference is read. The reference of a bank is read once the bank's column syndromes have all left the checksum lane and no other tile is under evaluation. Both copies then read the reference from the row checker's handoff, one group of G = N/8 lanes per cycle in lane order (lanes gG to gG + G − 1 in cycle g, eight cycles at every N of 8 or more). Copy A subtracts the reference from the snapshot and copy B compares the two bit by bit, each with its own G subtractors or comparators, so both give zero exactly where the row sums agree. ``acc_rck_ready`` is raised with copy A's last group, so the reference stays at the handoff until both copies have read it. The verdict logic keeps the count of nonzero row syndromes (none, one, several), the lowest nonzero lane and its syndrome as the groups arrive. The copy compare checks, group by group, that both copies mark the same lanes nonzero and deliver their groups and their last group in the same cycles.
 
 A tile ends when ``arr_acc_end_valid`` arrives for its bank, and only then is its row reference read. The accumulator compares this end with the one in its own sideband, the last pixel of the last pass as it leaves the checksum lane, which in a fault-free tile comes one cycle after ``arr_acc_end_valid``. A bank for which the two disagree is flagged as a sideband fault. A sideband upset therefore never leaves a tile without a verdict, and a tile whose own end is wrong gets the verdict CHECKER.
@@ -320,7 +324,7 @@ The verdict is presented only in a cycle in which ``cmd_acc_vrd_ready`` is high,
 
 Under ``cmd_abort`` the verdict logic, the correction and the row read are cleared at once. The records of the tiles in the banks are dropped as soon as no array value is in any lane and no end record is arriving, so the accumulator is idle no later than N + 9 cycles after the last value or end record from the array, whatever its records hold.
 
-The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``.
+The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``. The checksum word is selected by a bank register of its own (``rd_check_bank_q``), which is reset, unlike the data lanes' select, so that synthesis keeps the two apart. A fault in either select returns words of two banks, which fail the drain re-check. Storing the checksum word inverted in bank 1 and undoing that in the re-check would also catch a wrong bank from the output stage, but it adds an inversion to the checksum lane's read-modify-write, its correction and the re-check, and the separate select is the smaller change for the faults of the accumulator.
 
 Drain
 ~~~~~
@@ -416,4 +420,4 @@ Stuck-at faults
 
 The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,303 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
 
-Of the 53 faults in the sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (``mnt_array_side``). They move or lose tile ends or drop passes, and the first tile they change is flagged for 18 of them, gets no verdict for 11 and gets CLEAN for 16, among them stuck bits of the sequence count. Six hold a pixel-index bit of the first accumulator lane, from whose stage every later lane takes its pixel, so every lane writes to the same wrong word, which neither the syndromes nor the drain re-check can see. Two lie in the accumulator's drain bank select. These classes are open design work.
+Of the 53 faults in the sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (``mnt_array_side``). They move or lose tile ends or drop passes, and the first tile they change is flagged for 18 of them, gets no verdict for 11 and gets CLEAN for 16, among them stuck bits of the sequence count. Six held a pixel-index bit of the first accumulator lane and two the accumulator's drain bank select. Since the checksum lane takes its own sideband and bank select, these faults fail the drain re-check. The 292 faults on the first lane's pixel register, both drain bank selects, the checksum lane's sideband registers and the head delay line were simulated again on the changed RTL, and all 177 of them that change an output are flagged (before the change, 46 of 149 such faults were not). The figures above predate that change. The class in ``mnt_array_side`` is open design work.
