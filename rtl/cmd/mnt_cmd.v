@@ -550,6 +550,7 @@ module mnt_cmd (
       .abort_i                (cmd_abort_o),
       .act_cmd_tile_fed_i     (act_cmd_tile_fed_i),
       .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+      .bank_feed_i            (cmd_arr_bank_feed_o),
       .vrd_take_i             (vrd_take),
       .vrd_bank_i             (acc_cmd_vrd_bank_i),
       .pass_start_i           (act_wgt_pass_start_i),

@@ -7,6 +7,7 @@ module mnt_cmd_bound (
     abort_i,
     act_cmd_tile_fed_i,
     act_cmd_tile_fed_bank_i,
+    bank_feed_i,
     vrd_take_i,
     vrd_bank_i,
     pass_start_i,
@@ -48,6 +49,7 @@ module mnt_cmd_bound (
 
   input wire act_cmd_tile_fed_i;
   input wire act_cmd_tile_fed_bank_i;
+  input wire [BANKS-1:0] bank_feed_i;
   input wire vrd_take_i;
   input wire vrd_bank_i;
   input wire pass_start_i;
@@ -72,12 +74,17 @@ module mnt_cmd_bound (
   reg [BANKS-1:0] tile_vrd;
   reg [BANKS-1:0] tile_due;
   reg [BANKS-1:0] tile_stays;
+
+  // A bound is kept only while its bank holds a tile being fed, and a report for any other bank
+  // arms nothing. An upset bank flag of the feeder would otherwise arm the bound of a tile that
+  // has had its verdict and may already be written.
   always @(*) begin
     for (i = 0; i < BANKS; i = i + 1) begin
-      tile_fed[i]   = act_cmd_tile_fed_i && (act_cmd_tile_fed_bank_i == i[0]);
+      tile_fed[i]   = act_cmd_tile_fed_i && (act_cmd_tile_fed_bank_i == i[0]) && bank_feed_i[i];
       tile_vrd[i]   = vrd_take_i && (vrd_bank_i == i[0]);
-      tile_due[i]   = tile_armed_q[i] && (tile_count_q[i] == TILE_LAST) && !tile_vrd[i];
-      tile_stays[i] = tile_armed_q[i] && !tile_vrd[i] && !tile_due[i];
+      tile_due[i]   = tile_armed_q[i] && bank_feed_i[i] && (tile_count_q[i] == TILE_LAST) &&
+          !tile_vrd[i];
+      tile_stays[i] = tile_armed_q[i] && bank_feed_i[i] && !tile_vrd[i] && !tile_due[i];
     end
   end
 
@@ -97,10 +104,10 @@ module mnt_cmd_bound (
         if (tile_fed[i]) begin
           tile_armed_q[i] <= 1'b1;
           tile_count_q[i] <= TILE_ONE;
-        end else if (tile_vrd[i] || tile_due[i]) begin
-          tile_armed_q[i] <= 1'b0;
-        end else if (tile_armed_q[i]) begin
+        end else if (tile_stays[i]) begin
           tile_count_q[i] <= tile_count_q[i] + TILE_ONE;
+        end else begin
+          tile_armed_q[i] <= 1'b0;
         end
       end
     end

@@ -14,6 +14,7 @@ module mnt_cmd_bound_chk #(
 
     input logic act_cmd_tile_fed_i,
     input logic act_cmd_tile_fed_bank_i,
+    input logic [1:0] bank_feed,
     input logic act_wgt_pass_start_i,
     input logic vrd_hs,
     input logic acc_cmd_vrd_bank_i,
@@ -37,12 +38,12 @@ module mnt_cmd_bound_chk #(
   localparam int IDLE_END_MAX = 4;
   localparam int LOG_WAIT_MAX = 3;
 
-  // reference ages of the tile bounds, in cycles since the last pixel was fed
+  // reference ages of the tile bounds, in cycles since the last pixel of a tile being fed
   logic tile_armed_q[2];
   logic tile_expired_q[2];
   int tile_age_q[2];
   for (genvar b = 0; b < 2; b++) begin : g_tile
-    wire fed = act_cmd_tile_fed_i && act_cmd_tile_fed_bank_i == b;
+    wire fed = act_cmd_tile_fed_i && act_cmd_tile_fed_bank_i == b && bank_feed[b];
     wire vrd = vrd_hs && acc_cmd_vrd_bank_i == b;
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -53,11 +54,11 @@ module mnt_cmd_bound_chk #(
           tile_armed_q[b] <= 1'b0;
         tile_expired_q[b] <= 1'b0;
       end else begin
-        tile_expired_q[b] <= tile_armed_q[b] && tile_age_q[b] == TILE_VERDICT_MAX && !vrd;
+        tile_expired_q[b] <= tile_armed_q[b] && bank_feed[b] && tile_age_q[b] == TILE_VERDICT_MAX && !vrd;
         if (fed) begin
           tile_armed_q[b] <= 1'b1;
           tile_age_q[b] <= 1;
-        end else if (vrd || tile_age_q[b] == TILE_VERDICT_MAX) begin
+        end else if (vrd || !bank_feed[b] || tile_age_q[b] == TILE_VERDICT_MAX) begin
           tile_armed_q[b] <= 1'b0;
         end else if (tile_armed_q[b]) begin
           tile_age_q[b] <= tile_age_q[b] + 1;
@@ -174,6 +175,7 @@ bind mnt_cmd mnt_cmd_bound_chk #(
     .abort_code(u_csr.abort_code_q),
     .act_cmd_tile_fed_i(act_cmd_tile_fed_i),
     .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+    .bank_feed(cmd_arr_bank_feed_o),
     .act_wgt_pass_start_i(act_wgt_pass_start_i),
     .vrd_hs(acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o),
     .acc_cmd_vrd_bank_i(acc_cmd_vrd_bank_i),
