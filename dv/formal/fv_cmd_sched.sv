@@ -469,10 +469,19 @@ module fv_cmd_sched (
   logic [1:0] bound_age_q;
   logic [1:0] settle_q;
 
+  // a tile pulse counts, and a bound is kept, only for a bank that holds a tile being fed
+  wire [1:0] bank_held;
+  wire [1:0] fed_held;
+  for (genvar b = 0; b < 2; b++) begin : g_held
+    assign bank_held[b] = owner_q[b] == FEED || (job_new && job_bank == b);
+    assign fed_held[b] = fed_i && fed_bank_i == b && bank_held[b];
+  end
+
   // a tile that stays armed through this cycle
   wire [1:0] tile_stays;
   for (genvar b = 0; b < 2; b++) begin : g_stays
-    assign tile_stays[b] = !layer_start && !abort_i && tile_armed_q[b] && !(vrd_take && vrd_bank == b) &&
+    assign tile_stays[b] = !layer_start && !abort_i && tile_armed_q[b] && bank_held[b] &&
+        !(vrd_take && vrd_bank == b) &&
         tile_age_q[b] != 4'(TILE_LIMIT);
   end
 
@@ -490,20 +499,20 @@ module fv_cmd_sched (
       settle_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        tile_expired_q[b] <= !layer_start && !abort_i && tile_armed_q[b] && tile_age_q[b] == 4'(TILE_LIMIT) &&
-            !(vrd_take && vrd_bank == b);
+        tile_expired_q[b] <= !layer_start && !abort_i && tile_armed_q[b] && bank_held[b] &&
+            tile_age_q[b] == 4'(TILE_LIMIT) && !(vrd_take && vrd_bank == b);
         if (layer_start || abort_i) begin
           tile_armed_q[b] <= 1'b0;
-        end else if (fed_i && fed_bank_i == b) begin
+        end else if (fed_held[b]) begin
           tile_armed_q[b] <= 1'b1;
           tile_age_q[b] <= 4'd1;
-        end else if ((vrd_take && vrd_bank == b) || tile_age_q[b] == 4'(TILE_LIMIT)) begin
+        end else if ((vrd_take && vrd_bank == b) || !bank_held[b] || tile_age_q[b] == 4'(TILE_LIMIT)) begin
           tile_armed_q[b] <= 1'b0;
         end else if (tile_armed_q[b]) begin
           tile_age_q[b] <= tile_age_q[b] + 1'b1;
         end
       end
-      if (fed_i && !tile_stays[!fed_bank_i]) tile_older_q <= fed_bank_i;
+      if ((|fed_held) && !tile_stays[!fed_bank_i]) tile_older_q <= fed_bank_i;
       stall_run_q <= (stall_run >= 4'(STALL_LIMIT)) ? 4'd0 : stall_run;
       stall_due_q <= stall_run == 4'(STALL_LIMIT);
       if (bound_passed) log_owed_q <= 1'b1;

@@ -83,6 +83,7 @@ module fv_cmd_sched_units #(
   wire issue_retry;
   wire [TILE_W-1:0] issue_entry;
   wire [1:0] bank_free;
+  wire [1:0] bank_feed;
   wire bank_idle;
   wire issue_done;
   wire retry_valid;
@@ -186,6 +187,7 @@ module fv_cmd_sched_units #(
       .stall_pass_i               (stall_pass),
       .check_fault_i              (check_fault),
       .bank_free_o                (bank_free),
+      .bank_feed_o                (bank_feed),
       .retry_valid_o              (retry_valid),
       .retry_pending_o            (retry_pending),
       .retry_push_o               (retry_push),
@@ -219,6 +221,7 @@ module fv_cmd_sched_units #(
       .abort_i                (abort_i),
       .act_cmd_tile_fed_i     (act_cmd_tile_fed_i),
       .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+      .bank_feed_i            (bank_feed),
       .vrd_take_i             (vrd_take),
       .vrd_bank_i             (acc_cmd_vrd_bank_i),
       .pass_start_i           (pass_start_i),

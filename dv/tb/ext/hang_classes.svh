@@ -64,6 +64,24 @@
     bit oldest_valid;
     int oldest_tile;
     bit oldest_retry;
+    int abort_tile[$];
+    bit abort_retry[$];
+
+    // the verdict rule of the command processor: a tile whose last pixel was reported while its
+    // bank held it, decided oldest first
+    bit armed[2];
+    longint armed_at[2];
+    bit taken_q[2];
+    bit refusal_pending;
+    bit refusal_seen;
+    int refusal_index;
+    bit refusal_has_tile;
+    int refusal_tile;
+    bit refusal_retry;
+    int pending_index;
+    bit pending_has_tile;
+    int pending_tile;
+    bit pending_retry;
 
     function new(virtual mnt_probe_if vif, virtual mnt_axi_if axi_vif, mnt_axi_mem axi,
                  mnt_scoreboard sb, int n);
@@ -82,16 +100,43 @@
       abort_q = 0;
       abort_at = -1;
       oldest_valid = 0;
+      abort_tile.delete();
+      abort_retry.delete();
+      armed = '{0, 0};
+      taken_q = '{0, 0};
+      refusal_pending = 0;
+      refusal_seen = 0;
+    endfunction
+
+    function int history_size();
+      mnt_fault_model m;
+      if (cur == null || !$cast(m, cur.model)) return 0;
+      return m.history.size();
     endfunction
 
     function void sample();
       int pix, tile, b;
-      bit active;
+      bit active, report, report_bank, accept;
+      bit held[2];
+      bit taken[2];
       if (vif.layer_start === 1'b1) begin
         cur = sb.cur;
         clear();
       end
       active = 0;
+      report = tb.dut.act_cmd_tile_fed === 1'b1;
+      report_bank = tb.dut.act_cmd_tile_fed_bank === 1'b1;
+      taken = '{0, 0};
+
+      // a refusal counts when no abort has begun by the next cycle
+      if (refusal_pending && vif.cmd_abort !== 1'b1) begin
+        refusal_seen = 1;
+        refusal_index = pending_index;
+        refusal_has_tile = pending_has_tile;
+        refusal_tile = pending_tile;
+        refusal_retry = pending_retry;
+      end
+      refusal_pending = 0;
       if (vif.job_valid === 1'b1 && vif.job_ready === 1'b1 && cur != null) begin
         pix = vif.job_oy * cur.cfg.w_out + vif.job_ox;
         tile = vif.job_kgroup * cur.model.tiles + pix / cur.model.tile_pix;
@@ -107,6 +152,16 @@
       if (vif.vrd_valid === 1'b1 && vif.vrd_ready === 1'b1) begin
         active = 1;
         b = vif.vrd_bank;
+        accept = bank_busy[b] && armed[b] && (!armed[1-b] || armed_at[b] < armed_at[1-b]);
+        if (!accept && vif.cmd_abort !== 1'b1 && !refusal_seen && cur != null) begin
+          refusal_pending = 1;
+          pending_index = history_size();
+          pending_has_tile = bank_busy[b];
+          pending_tile = bank_tile[b];
+          pending_retry = bank_retry[b];
+        end
+        armed[b] = 0;
+        taken[b] = 1;
         if (bank_busy[b])
           foreach (open_tile[i])
           if (open_tile[i] == bank_tile[b] && open_retry[i] == bank_retry[b]) begin
@@ -116,6 +171,18 @@
           end
         bank_busy[b] = 0;
       end
+      // the command processor holds a bank until the cycle after its verdict
+      for (int i = 0; i < 2; i++) begin
+        held[i] = bank_busy[i] || taken[i] || taken_q[i];
+        if (report && report_bank == i && held[i]) begin
+          if (!armed[i]) armed_at[i] = cycle;
+          armed[i] = 1;
+        end else if (!held[i]) begin
+          armed[i] = 0;
+        end
+      end
+      taken_q = taken;
+
       if (tb.dut.act_wgt_pass_start === 1'b1 && cur != null) begin
         active = 1;
         b = int'(tb.dut.act_arr_bank);
@@ -139,6 +206,8 @@
         abort_at = cycle;
         quiet_at_abort = quiet;
         oldest_valid = open_tile.size() != 0;
+        abort_tile = open_tile;
+        abort_retry = open_retry;
         if (oldest_valid) begin
           oldest_tile  = open_tile[0];
           oldest_retry = open_retry[0];
