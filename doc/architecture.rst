@@ -169,7 +169,7 @@ Layer control
 Progress bounds
 ~~~~~~~~~~~~~~~
 
-The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank, and a verdict taken for the bank disarms it. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
+The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank only while the bank table holds the bank as being fed. A verdict taken for the bank disarms the bound, and so does the bank leaving that state. A flipped bank flag of the feeder therefore cannot arm the bound of a tile that has had its verdict, and a TIMEOUT entry of the tile bound always names a tile without a verdict, which is never drained. A pulse for a bank that is not being fed is dropped. When the tile that the feeder was finishing then gets no verdict, the stall bound ends the layer and its entry names that tile as the oldest one being fed. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
 
 A passed bound fails the layer like a second failing verdict, so the clean abort starts in the next cycle with code UNCORRECTABLE and ``fault_o`` rises. The TIMEOUT entry is appended in the first cycle in which no verdict or drain-fault entry is pushed, and the layer end waits for it. The entry takes the tile index, k-group and retry bit from the bank table: the bank whose bound was passed, or for the stall bound the bank that was given its tile first among those still being fed. The tile is never drained, because a drain is issued only outside an abort.
 
@@ -193,7 +193,7 @@ Verdicts and record checks
 
 The accumulator decides tiles in the order in which they were fed, so the next verdict always belongs to the oldest tile whose last pixel has been fed. The command processor takes a verdict for a bank only when these three conditions hold in the cycle in which it is presented:
 
-* the bank's tile bound is armed, so the feeder has reported the tile's last pixel and no verdict has been taken for it since,
+* the bank's tile bound is armed, so the feeder has reported the tile's last pixel and no verdict has been taken for it since (a verdict whose tile's report was lost to an upset of the feeder's flags is refused),
 * the bank's tile was fed before the other bank's, when the other bank's tile bound is armed as well (``mnt_cmd_bound`` keeps which of the two was armed first),
 * the bank table holds the bank as being fed.
 

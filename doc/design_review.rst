@@ -170,8 +170,8 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-32
      - An upset of the feeder's bank, pass-first, tile-first or tile-last flag is copied into the array's own record. Pass 5 of tile t + 1 is added into bank 0 while tile t is drained, and the whole pass keeps the column identity. A tile-first flag on pass 4 gives a CLEAN tile that misses passes 0 to 3, because the row checker clears its lanes at the same pass.
      - serious
-     - The array checks each pass against its own count under parity: a first pass only when no tile is open and only into a bank that the command processor lists as fed, the first pass's bank on every later pass, and the last pass exactly at pass P. A failing pass is dropped at the array output and reported as a sideband fault of both banks, and values leave the array only for a fed bank. The feeder's sequencer clears its start-pulse wait under abort.
-     - ``upset_feed_n8``, ``upset_feed_n8_s2`` and ``upset_feed_n32`` write no wrong byte, but are known issues for their log checks: a flipped flag can arm the tile bound of the wrong bank, so the TIMEOUT entry names a tile that was written correctly, and a refused verdict is logged as a CHECKER entry of syndrome bit 5, which the test does not expect yet
+     - The array checks each pass against its own count under parity: a first pass only when no tile is open and only into a bank that the command processor lists as fed, the first pass's bank on every later pass, and the last pass exactly at pass P. A failing pass is dropped at the array output and reported as a sideband fault of both banks, and values leave the array only for a fed bank. The feeder's sequencer clears its start-pulse wait under abort. The command processor keeps a tile bound only for a bank that it holds as being fed, so a flipped bank flag cannot arm the bound of a tile that has had its verdict, and a TIMEOUT entry never names a written tile.
+     - ``upset_feed_n8``, ``upset_feed_n8_s2`` and ``upset_feed_n32``, which also check that a refused verdict is logged as the CHECKER entry of syndrome bit 5 and that a TIMEOUT entry names an open tile
    * - DR-33
      - A CLEAN verdict for bank 0 has its bank bit flipped while the tile in bank 1 is at pass 9 of 18. Bank 1 is drained, and its partial sums, which satisfy the column identity, are written.
      - serious

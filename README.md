@@ -94,7 +94,6 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 ## Known issues
 
 - Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
-- A flipped pass flag of the feeder can arm the tile bound of the wrong bank, and the TIMEOUT entry then names a tile that was written correctly (`upset_feed_n8`, `upset_feed_n8_s2`, known). After some flips the command processor refuses the verdict of a bank that was not fed completely and logs a CHECKER entry of syndrome bit 5 in place of the verdict, which the test does not expect yet (`upset_feed_n32`, known). In all three no wrong byte is written and the layer ends with `fault_o`.
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more hold a pixel-index bit of the first accumulator lane, which makes every lane write the same wrong word. Neither the syndromes nor the drain re-check see that, so a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The last two hold the accumulator's drain bank select, whose first changed tile is flagged. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
 - The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
