@@ -224,8 +224,11 @@ module mnt_cmd_bank (
   wire vrd_uncorr = vrd_act && !abort_i && vrd_fail && vrd_second;
   wire vrd_reject = vrd_valid_s1 && !vrd_accept_s1 && !abort_i;
 
-  // a drain fault is a failing verdict of a tile that has left its bank
-  wire drain_fault = complete_fault_s2 && !abort_i;
+  // a drain fault is a failing verdict of a tile that has left its bank, and a drain record that
+  // fails its parity is left to the record check
+  wire done_bad;
+  wire retry_check;
+  wire drain_fault = complete_fault_s2 && !abort_i && !done_bad;
   wire drain_retry = drain_fault && !done_second;
   wire drain_uncorr = drain_fault && done_second;
   wire retry_push = vrd_retry || drain_retry;
@@ -294,7 +297,8 @@ module mnt_cmd_bank (
   // the bank table and the drain register must agree, a flipped state never starts a drain
   wire table_bad = !(&state_good) || (drain_wait_q && !kept[drain_wait_bank_q]) ||
       (cmd_out_drain_valid_o && !kept[cmd_out_drain_bank_o]) ||
-      (drain_wait_q && !drain_record_good) || (vrd_retry && !vrd_record_good);
+      (drain_wait_q && !drain_record_good) || (vrd_retry && !vrd_record_good) ||
+      (run_i && retry_check);
   wire check = (vrd_reject || table_bad || check_fault_i) && !abort_i && !check_seen_q;
 
   mnt_cmd_retry #(
@@ -309,12 +313,14 @@ module mnt_cmd_bank (
       .drain_empty_o  (drain_empty),
       .drain_pop_i    (complete_s1),
       .drain_entry_o  (done_entry),
+      .drain_bad_o    (done_bad),
       .retry_push_i   (retry_push),
       .retry_entry_i  (vrd_retry ? vrd_record : done_entry[TILE_W-1:0]),
       .retry_pop_i    (issue_i && issue_retry_i),
       .retry_valid_o  (retry_valid_o),
       .retry_entry_o  (retry_entry_o),
-      .retry_pending_o(retry_pending_o)
+      .retry_pending_o(retry_pending_o),
+      .check_fault_o  (retry_check)
   );
 
   // written and failed drains, in drain order
@@ -537,7 +543,7 @@ module mnt_cmd_bank (
   assign log_syndrome_o = drain_fault ? DRAIN_SYNDROME : bank_syndrome;
 
   // a non-clean tile counts as corrected once it is written
-  assign corrected_o = complete_written_s2 && done_noclean;
+  assign corrected_o = complete_written_s2 && done_noclean && !done_bad;
   assign fail_o = vrd_uncorr || drain_uncorr || tmo || check;
   assign quiet_o = !vrd_valid_s1 && !complete_s1 && !complete_s2 && !tmo_wait_q;
   assign idle_o = (&bank_free_o) && !drain_wait_q && !cmd_out_drain_valid_o && drain_empty &&

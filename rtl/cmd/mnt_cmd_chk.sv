@@ -76,6 +76,7 @@ module mnt_cmd_chk #(
     input logic [31:0] log_push_syndrome,
     input logic        retry_push,
     input logic [ 3:0] retry_stored,
+    input logic        retry_check,
     input logic        log_pop,
     input logic        layer_end,
     input logic        reject
@@ -457,6 +458,8 @@ module mnt_cmd_chk #(
   assert property (layer_end && !cmd_abort_o |-> fault_owed.size() == 0);
   a_retry_room :
   assert property (retry_push |-> retry_stored < 8);
+  a_retry_records_good :
+  assert property (running_q |-> !retry_check);
 
   // fault output
   a_fault_sticky :
@@ -587,6 +590,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .log_push_syndrome(log_push_syndrome),
     .retry_push(u_bank.retry_push),
     .retry_stored(u_bank.u_retry.retry_stored_q),
+    .retry_check(u_bank.retry_check),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)
