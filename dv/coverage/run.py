@@ -38,6 +38,7 @@ def size_of(test):
 # so in its build they would run without their upsets
 DEPOSIT_TESTS = (
     "+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req", "+TEST=upset_cmd",
+    "+TEST=upset_retry",
 )
 
 

@@ -138,4 +138,43 @@ module mnt_tb_inject #(
     now = '0;
   endtask
 
+  function automatic int retry_width(int field);
+    $error("gate level: no retry records to read");
+    return 0;
+  endfunction
+
+  function automatic int retry_stored();
+    $error("gate level: no retry records to read");
+    return 0;
+  endfunction
+
+  function automatic bit retry_head();
+    $error("gate level: no retry records to read");
+    return 1'b0;
+  endfunction
+
+  function automatic int drain_level();
+    $error("gate level: no drain records to read");
+    return 0;
+  endfunction
+
+  function automatic bit drain_read();
+    $error("gate level: no drain records to read");
+    return 1'b0;
+  endfunction
+
+  function automatic bit drain_fault_read();
+    $error("gate level: no drain records to read");
+    return 1'b0;
+  endfunction
+
+  task automatic retry_flip(int field, int bit_index, output logic [127:0] old,
+                            output logic [127:0] now, output int bits, output bit ok);
+    $error("gate level: no retry or drain record to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
 endmodule

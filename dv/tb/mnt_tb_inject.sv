@@ -545,4 +545,122 @@ module mnt_tb_inject #(
     tb.dut.u_cmd.u_sched.u_nest.tile_o = now[$bits(tb.dut.u_cmd.u_sched.u_nest.tile_o)-1:0];
 `endif
   endtask
+
+  // The command processor's retry and drain records. Every name of them is in this block. A slot
+  // flip hits the entry that the read pointer names, the next one to leave.
+  localparam int RETRY_WR_PTR = 0;
+  localparam int RETRY_RD_PTR = 1;
+  localparam int RETRY_STORED = 2;
+  localparam int RETRY_PARITY = 3;
+  localparam int RETRY_SLOT = 4;
+  localparam int RETRY_HEAD = 5;
+  localparam int RETRY_HEAD_COPY = 6;
+  localparam int RETRY_HEAD_ENTRY = 7;
+  localparam int DRAIN_WR_PTR = 8;
+  localparam int DRAIN_RD_PTR = 9;
+  localparam int DRAIN_LEVEL = 10;
+  localparam int DRAIN_PARITY = 11;
+  localparam int DRAIN_SLOT = 12;
+  localparam int DRAIN_OUT = 13;
+
+  // these writes into registers with an asynchronous reset are refused by Verilator, so there no
+  // field is flipped
+`ifdef VERILATOR
+  `define MNT_RETRY(target) \
+    begin \
+      bits = $bits(target); \
+    end
+`else
+  `define MNT_RETRY(target) \
+    begin \
+      bits = $bits(target); \
+      if (bit_index >= 0 && bit_index < bits) begin \
+        wide = 1024'(target); \
+        old = 128'(wide >> (bit_index / 128 * 128)); \
+        wide[bit_index] = ~wide[bit_index]; \
+        target = wide[$bits(target)-1:0]; \
+        now = 128'(wide >> (bit_index / 128 * 128)); \
+        ok = 1'b1; \
+      end \
+    end
+`endif
+
+  function automatic int retry_width(int field);
+    case (field)
+      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q);
+      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
+      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
+      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q);
+      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[0]);
+      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_q);
+      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q);
+      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q);
+      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q);
+      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
+      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
+      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q);
+      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[0]);
+      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q);
+      default: return 0;
+    endcase
+  endfunction
+
+  // stored retries, the head flag, drained tiles not yet reported and a drain record just read,
+  // sampled in the middle of a cycle
+  function automatic int retry_stored();
+    return int'(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
+  endfunction
+
+  function automatic bit retry_head();
+    return tb.dut.u_cmd.u_bank.u_retry.retry_head_q;
+  endfunction
+
+  function automatic int drain_level();
+    return int'(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
+  endfunction
+
+  function automatic bit drain_read();
+    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q;
+  endfunction
+
+  // the drain record just read belongs to a failed drain re-check, and its retry is pushed now
+  function automatic bit drain_fault_read();
+    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
+  endfunction
+
+  // one bit flip, deposited, of a retry or drain record field
+  task automatic retry_flip(int field, int bit_index, output logic [127:0] old,
+                            output logic [127:0] now, output int bits, output bit ok);
+    logic [1023:0] wide;
+    int slot;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    bits = 0;
+    case (field)
+      RETRY_WR_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q)
+      RETRY_RD_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q)
+      RETRY_STORED: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q)
+      RETRY_PARITY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q)
+      RETRY_SLOT: begin
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
+        `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[slot])
+      end
+      RETRY_HEAD: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_head_q)
+      RETRY_HEAD_COPY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q)
+      RETRY_HEAD_ENTRY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q)
+      DRAIN_WR_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q)
+      DRAIN_RD_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q)
+      DRAIN_LEVEL: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_level_q)
+      DRAIN_PARITY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q)
+      DRAIN_SLOT: begin
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
+        `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[slot])
+      end
+      DRAIN_OUT: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q)
+      default: ;
+    endcase
+  endtask
+
+  `undef MNT_RETRY
 endmodule

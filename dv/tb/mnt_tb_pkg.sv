@@ -3438,6 +3438,7 @@ package mnt_tb_pkg;
 `include "ext/upset_feed_tests.svh"
 `include "ext/upset_wgt_tests.svh"
 `include "ext/upset_cmd_tests.svh"
+`include "ext/upset_retry_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3470,6 +3471,7 @@ package mnt_tb_pkg;
         "upset_feed": test_upset_feed();
         "upset_wgt", "upset_wgt_req": test_upset(test);
         "upset_cmd": test_upset_cmd();
+        "upset_retry": test_upset_retry();
         "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side": test_fault(test);
         "faultsim_patterns": test_faultsim_patterns();
         default: mnt_report::error($sformatf("unknown test %s", test));
