@@ -184,7 +184,7 @@ The clean abort must end even when a single upset has corrupted a unit's control
 
 The command processor itself ends an aborted layer once every unit reports idle and its own verdict and completion stages are empty, which takes at most 3 cycles after the last verdict or drain completion. No record of the scheduler enters that condition. An upset of the scheduler's records can stop the issue of work, but can neither end a layer early nor let a tile be computed with weights of another k-group.
 
-* A bank left owned, a retry or drain record count that never empties, or a written-tile count that never reaches its k-group's tile count stops new jobs, drains or releases, and the stall bound then ends the layer as UNCORRECTABLE.
+* A bank left owned or a written-tile count that never reaches its k-group's tile count stops new jobs, drains or releases, and the stall bound then ends the layer as UNCORRECTABLE.
 * The layer is done only when every tile has been issued and the bank table, the drain records and the retry records are empty. A k-group is released only after all of its tiles have been issued. A count that runs ahead therefore delays the end instead of leaving a tile unwritten.
 * A retry job is issued only while its k-group is resident, which a fault-free retry always is. A corrupted retry record therefore stalls the layer instead of computing a tile with the weights of another k-group.
 
@@ -204,6 +204,7 @@ The command processor also checks its own records in every cycle, and each of th
 * The bank state of each bank carries a parity bit. A bank whose state fails its parity is neither free, fed nor ready to drain, so a flipped state can neither start a job in a bank that is still owned nor start a drain.
 * A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
 * The tile record of each bank (k-group, tile index, origin and pixel count) carries a parity bit from the issue of its job. It is checked before the drain is issued and when a failed tile is copied into the retry records, so an upset of a recorded origin or index never places a tile elsewhere.
+* Every entry of the drain records and of the retry records in ``mnt_cmd_retry`` is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
 * The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
 
 Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
@@ -409,7 +410,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 99 %
      - ``make faultsim``
 
-The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched`` are not in modules of their own and are not counted (a few hundred cells).
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, and the parity of the retry and drain records in ``mnt_cmd_retry``, are not in modules of their own and are not counted (a few hundred cells). The synthesis figures above were taken before the retry and drain records had parity.
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~

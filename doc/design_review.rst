@@ -140,8 +140,8 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-26
      - The pending-retry count flips from 0 to 1 after the retry's k-group has been released. The stale retry record goes out as a job, the tile is computed with the weights of the k-group now in those slots, every check passes because the checksums follow the same weights, and wrong data is written at the old tile's place.
      - serious
-     - A retry job is issued only while its k-group is resident. A corrupted record then stalls the layer, and the stall bound ends it as uncorrectable.
-     - formal job ``cmd_sched`` (``retry_progress`` with the residency helpers). No top-level test plants this upset yet.
+     - A retry job is issued only while its k-group is resident. The retry count, the pointers and the head flag of the retry records also carry parity, so the flip itself ends the layer as uncorrectable with a record-check entry.
+     - formal job ``cmd_sched`` (``retry_progress`` with the residency helpers), ``upset_retry_n8`` and ``upset_retry_n32`` (flips of the count and the head flag while a retry is pending). The flip after the k-group's release is not planted.
    * - DR-27
      - A bit of the row checker's count of reads in flight flips. The count never returns to zero, the checker never reports idle, and the clean abort that the progress bounds start never ends.
      - serious

@@ -40,7 +40,7 @@ Manteo-NPU is a safety-checked INT8 convolution engine. An N × N weight-station
 - INT8 output with per-channel bias, INT32 multiplier, round-half-up shift, ReLU and saturation, or raw INT32 partial sums.
 - Row and column syndromes in two compared copies, single-error correction in place, one retry, and an uncorrectable layer that raises `fault_o` with nothing written silently.
 - Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, a per-pass total of the activations leaving the array, the sideband and pass tag of every value, and a re-check of the column identity of every pixel as it is written.
-- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank records.
+- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records.
 - Two progress bounds (a tile's verdict within 1,024 cycles of its last pixel, no more than 4,096 quiet cycles in a layer) that end a hung layer as uncorrectable with a TIMEOUT log entry, and a clean abort that ends whatever a unit's control state holds.
 - An error log of 16 entries (layer, tile, channel, pixel, syndrome, kind) and counters of corrected tiles, retries and uncorrectable layers.
 - One parameterized source for the product (N = 32) and the reduced build (N = 8).
@@ -97,7 +97,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - A flipped pass flag of the feeder can arm the tile bound of the wrong bank, and the TIMEOUT entry then names a tile that was written correctly (`upset_feed_n8`, `upset_feed_n8_s2`, known). After some flips the command processor refuses the verdict of a bank that was not fed completely and logs a CHECKER entry of syndrome bit 5 in place of the verdict, which the test does not expect yet (`upset_feed_n32`, known). In all three no wrong byte is written and the layer ends with `fault_o`.
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more hold a pixel-index bit of the first accumulator lane, which makes every lane write the same wrong word. Neither the syndromes nor the drain re-check see that, so a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The last two hold the accumulator's drain bank select, whose first changed tile is flagged. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
-- The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
+- The second-attempt and non-clean flags of each bank's tile record in the command processor (`bank_retry_q`, `bank_noclean_q`) are outside the record's parity. A flipped second-attempt flag can end a tile's first failure as uncorrectable, let a tile be computed a third time or change the retry bit of its log entry, and a flipped non-clean flag changes CNT_CORRECTED by one. Every attempt is still checked, so no wrong byte is written (reasoned, not tested).
 - The weight loader's done register has no directed upset test, and an upset count can let the last short burst of a load run up to 15 beats past its end when P·N is not a multiple of 16 (reasoned, not tested).
 - A byte flip in the feeder's skew registers is caught by the exit check (DR-21), but no test injects it.
 - The overlap rule of a tile's last pass (`LAST_OVERLAP_MIN`, 96 cycles at N = 32) is shown sufficient only while a verdict is not held by a drain fault (DR-36).
