@@ -586,8 +586,8 @@ module fv_cmd_sched (
   wire [2:0] retry_dut_rd = dut.u_bank.u_retry.retry_rd_q;
   wire retry_dut_head = dut.u_bank.u_retry.retry_head_q;
   wire [4:0] retry_dut_cnt = 5'(dut.u_bank.u_retry.retry_stored_q) + 5'(retry_dut_head);
-  wire [67:0] retry_head_entry = dut.u_bank.u_retry.u_retry_ram.rdata_q;
-  wire [69:0] done_entry = dut.u_bank.u_retry.u_drain_ram.rdata_q;
+  wire [68:0] retry_head_entry = dut.u_bank.u_retry.u_retry_ram.rdata_q;
+  wire [70:0] done_entry = dut.u_bank.u_retry.u_drain_ram.rdata_q;
   wire [2:0] out_used = out_wr_q - out_done_q;
 
   function automatic logic same_tile(input logic [67:0] entry, input logic [8:0] group, input logic [9:0] oy,
@@ -613,15 +613,17 @@ module fv_cmd_sched (
   for (genvar slot = 0; slot < 8; slot++) begin : g_slot
     wire retry_live = 3'(slot - retry_rd_q) < 3'(retry_cnt_q) || retry_cnt_q >= 4'd8;
     wire out_live_slot = 3'(slot - out_done_q) < out_used;
-    wire [69:0] drain_word = dut.u_bank.u_retry.u_drain_ram.mem[slot];
+    wire [70:0] drain_word = dut.u_bank.u_retry.u_drain_ram.mem[slot];
     always_comb begin
       if (!init_q && retry_live) begin
-        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_ram.mem[slot], retry_group_q[slot],
-                                              retry_oy_q[slot], retry_ox_q[slot], retry_pixels_q[slot]));
+        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_ram.mem[slot][67:0], retry_group_q[slot],
+                                              retry_oy_q[slot], retry_ox_q[slot], retry_pixels_q[slot]) &&
+                                    !(^dut.u_bank.u_retry.u_retry_ram.mem[slot]));
       end
       if (!init_q && out_live_slot) begin
         helper_drain_entry: assert (same_tile(drain_word[67:0], out_group_q[slot], out_oy_q[slot], out_ox_q[slot],
-                                              out_pixels_q[slot]) && drain_word[69] == out_retry_q[slot]);
+                                              out_pixels_q[slot]) && drain_word[69] == out_retry_q[slot] &&
+                                    !(^dut.u_bank.u_retry.u_drain_ram.mem[slot]));
       end
     end
   end
@@ -659,6 +661,17 @@ module fv_cmd_sched (
       helper_retry_head: assert (!retry_dut_head || retry_head_entry ==
                                  dut.u_bank.u_retry.u_retry_ram.mem[3'(retry_dut_rd - 3'd1)]);
       helper_retry_wait: assert (retry_wait_q == 0 || retry_dut_head || retry_issue);
+
+      // the parity of the retry and drain records holds wherever they are read
+      helper_record_checks: assert (
+          dut.u_bank.u_retry.retry_parity_q == {^dut.u_bank.u_retry.retry_stored_q, ^retry_dut_rd, ^retry_dut_wr} &&
+          dut.u_bank.u_retry.drain_parity_q == {^dut.u_bank.u_retry.drain_level_q,
+                                                ^dut.u_bank.u_retry.drain_rd_q, ^dut.u_bank.u_retry.drain_wr_q} &&
+          dut.u_bank.u_retry.retry_head_copy_q == retry_dut_head &&
+          dut.u_bank.u_retry.drain_read_q == dut.u_bank.complete_s2 &&
+          (!retry_dut_head || !(^dut.u_bank.u_retry.u_retry_ram.rdata_q)) &&
+          (!dut.u_bank.complete_s2 || !(^dut.u_bank.u_retry.u_drain_ram.rdata_q)) &&
+          (!drain_valid || !(^dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q])));
       helper_retry_due: assert (retry_wait_q < 2 || retry_issue);
     end
   end
