@@ -40,7 +40,7 @@ Manteo-NPU is a safety-checked INT8 convolution engine. An N × N weight-station
 - INT8 output with per-channel bias, INT32 multiplier, round-half-up shift, ReLU and saturation, or raw INT32 partial sums.
 - Row and column syndromes in two compared copies, single-error correction in place, one retry, and an uncorrectable layer that raises `fault_o` with nothing written silently.
 - Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, a per-pass total of the activations leaving the array, the sideband and pass tag of every value, and a re-check of the column identity of every pixel as it is written.
-- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank records.
+- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records.
 - Two progress bounds (a tile's verdict within 1,024 cycles of its last pixel, no more than 4,096 quiet cycles in a layer) that end a hung layer as uncorrectable with a TIMEOUT log entry, and a clean abort that ends whatever a unit's control state holds.
 - An error log of 16 entries (layer, tile, channel, pixel, syndrome, kind) and counters of corrected tiles, retries and uncorrectable layers.
 - One parameterized source for the product (N = 32) and the reduced build (N = 8).
@@ -96,8 +96,8 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more held a pixel-index bit of the first accumulator lane and two the accumulator's drain bank select. The checksum lane now takes its sideband from the array's check point and has a drain bank select of its own, so these faults fail the drain re-check (`fault_hold_pixel`, `fault_hold_bank`), but the figures above were measured before that change and `make faultsim` has not been run again. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
-- The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
 - The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
+- The second-attempt and non-clean flags of each bank's tile record in the command processor (`bank_retry_q`, `bank_noclean_q`) are outside the record's parity. A flipped second-attempt flag can end a tile's first failure as uncorrectable, let a tile be computed a third time or change the retry bit of its log entry, and a flipped non-clean flag changes CNT_CORRECTED by one. Every attempt is still checked, so no wrong byte is written (reasoned, not tested).
 - An upset of the weight loader's request count while the last, short burst of a load is presented lets that burst run past the end of the load, by up to 8 beats in `upset_burst_n8` (P·N = 72 or 216 at N = 8). For the last k-group the burst reads past the end of the weight blob, which the interface specification does not allow (`upset_burst_n8`, known). Every such layer still ended UNCORRECTABLE through the stall bound with no wrong byte written and no weight slot outside the load written. At N = 32 every load is a whole number of 16-beat bursts, so the case does not arise there.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
