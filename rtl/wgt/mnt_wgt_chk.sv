@@ -4,9 +4,11 @@ module mnt_wgt_chk #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic cmd_layer_start_i,
-    input logic cmd_abort_i,
-    input logic wgt_idle_o,
+    input logic [31:0] cmd_cfg_wgt_base_i,
+    input logic [ 6:0] cmd_cfg_passes_i,
+    input logic        cmd_layer_start_i,
+    input logic        cmd_abort_i,
+    input logic        wgt_idle_o,
 
     input logic       cmd_wgt_load_valid_i,
     input logic       wgt_cmd_load_ready_o,
@@ -151,6 +153,24 @@ module mnt_wgt_chk #(
     end
   end
 
+  // bytes of the load in progress, from its command and the layer's registers
+  logic   [8:0] load_kgroup_q;
+  longint       load_bytes;
+  longint       load_start;
+  longint       load_end;
+  longint       dma_end;
+  always_ff @(posedge clk_i) begin
+    if (load_hs) begin
+      load_kgroup_q <= cmd_wgt_load_kgroup_i;
+    end
+  end
+  always_comb begin
+    load_bytes = longint'(cmd_cfg_passes_i) * N * N;
+    load_start = longint'(cmd_cfg_wgt_base_i) + longint'(load_kgroup_q) * load_bytes;
+    load_end   = load_start + load_bytes;
+    dma_end    = longint'(wgt_dma_rd_addr_o) + (longint'(wgt_dma_rd_len_o) + 1) * N;
+  end
+
   // checks run from the cycle after reset and stay off while the reset is low
   logic live_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,6 +206,8 @@ module mnt_wgt_chk #(
   assert property (dma_wgt_rd_valid_i |-> owed > 0);
   a_dma_beat_aligned :
   assert property (wgt_dma_rd_valid_o |-> wgt_dma_rd_addr_o[$clog2(N)-1:0] == 0);
+  a_dma_in_load :
+  assert property (dma_hs |-> longint'(wgt_dma_rd_addr_o) >= load_start && dma_end <= load_end);
 
   // load commands
   a_load_done :
@@ -269,6 +291,8 @@ bind mnt_wgt mnt_wgt_chk #(
 ) u_mnt_wgt_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
+    .cmd_cfg_wgt_base_i     (cmd_cfg_wgt_base_i),
+    .cmd_cfg_passes_i       (cmd_cfg_passes_i),
     .cmd_layer_start_i      (cmd_layer_start_i),
     .cmd_abort_i            (cmd_abort_i),
     .wgt_idle_o             (wgt_idle_o),

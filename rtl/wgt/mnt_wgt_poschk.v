@@ -11,9 +11,11 @@ module mnt_wgt_poschk #(
     input wire        addr_load_i,
     input wire [31:0] base_i,
 
-    input wire                   req_fire_i,
+    input wire                   req_run_i,
+    input wire                   req_want_i,
     input wire [           31:0] req_addr_i,
     input wire [7+$clog2(N)-1:0] req_left_i,
+    input wire [            4:0] req_beats_i,
 
     input wire                 commit_i,
     input wire [          5:0] commit_slot_i,
@@ -38,6 +40,7 @@ module mnt_wgt_poschk #(
   localparam integer BEATS_W = PASS_W + LOG_N;
   localparam integer OFFSET_W = KG_W + PASS_W;
   localparam integer SLOT_END_W = OFFSET_W + 1;
+  localparam integer BURST_W = $clog2(AXI_LEN_MAX) + 1;
 
   reg [SLOT_W-1:0] first_slot_q;
   reg [SLOT_W-1:0] end_slot_q;
@@ -90,10 +93,15 @@ module mnt_wgt_poschk #(
     end
   end
 
-  // a request is offered only inside the load's own part of the weight blob and on a beat, so an
-  // upset address or count never reads another part of memory
+  // a request is offered only inside the load's own part of the weight blob, on a beat and with
+  // its last beat before the end address, so an upset address or count never reads other memory
   wire req_in_range = (req_addr_i >= start_addr_q) && (req_addr_i < end_addr_q) &&
       (req_addr_i[BEAT_SHIFT-1:0] == {BEAT_SHIFT{1'b0}});
+
+  // the low bits suffice, because a load is shorter than 2^BEATS_W beats and the difference is
+  // used only while the address is in range
+  wire [BEATS_W-1:0] room_beats = end_addr_q[BEAT_SHIFT+:BEATS_W] - req_addr_i[BEAT_SHIFT+:BEATS_W];
+  wire req_fits = {{(BEATS_W - BURST_W) {1'b0}}, req_beats_i} <= room_beats;
 
   // the request address and the commit position both follow from the beats still to go
   wire [ADDR_W-1:0] req_end = req_addr_i + {{(ADDR_W - BEATS_W - BEAT_SHIFT) {1'b0}}, req_left_i,
@@ -101,7 +109,10 @@ module mnt_wgt_poschk #(
   wire [LOG_N-1:0] row_end = commit_row_i + commit_left_i[LOG_N-1:0];
   wire [SLOT_W-1:0] slot_end = commit_slot_i + commit_left_i[LOG_N+:SLOT_W] +
       {{(SLOT_W - 1) {1'b0}}, (commit_row_i != {LOG_N{1'b0}})};
-  wire req_bad = req_fire_i && ((req_end != end_addr_q) || !req_in_range);
+
+  // the request end is compared in every cycle of the run state, so that a count flipped to zero,
+  // which stops the requests, is caught too
+  wire req_bad = (req_run_i && (req_end != end_addr_q)) || (req_want_i && !req_ok_o);
   wire commit_bad = commit_i && ((row_end != {LOG_N{1'b0}}) || (slot_end != end_slot_q));
 
   // a commit outside the load's own slots would overwrite weights that a running tile reads, so
@@ -129,7 +140,7 @@ module mnt_wgt_poschk #(
     end
   end
 
-  assign req_ok_o = req_in_range;
+  assign req_ok_o = req_in_range && req_fits;
   assign commit_ok_o = commit_in_range;
   assign fault_o = fault_q;
 
