@@ -390,6 +390,9 @@
         burst_outcomes[outcome]++;
         mnt_report::note($sformatf("%s: %s, %0d beats read past the load", l.name,
                                    outcome_name(outcome), burst_over - over));
+        mnt_report::check(burst_over == over, $sformatf(
+                          "%s: %0d beats read past the load after burst upset %s", l.name,
+                          burst_over - over, text));
         if (outcome == OUT_WRONG)
           mnt_report::error($sformatf("%s: burst upset %s ended wrong", l.name, text));
         load_watching = 0;
