@@ -224,7 +224,7 @@ Weight and parameter loads
 
 ``cmd_wgt_load`` (k-group g, first slot s) makes the weight loader fetch the P slots of k-group g from ``WGT_BASE + g · P · N²`` into slots s to s + P − 1 modulo 64, build both filter copies, and pulse ``wgt_cmd_load_done``. With P ≤ 32 k-group g uses first slot 32 · (g mod 2), so the next k-group loads while the current one runs. With P > 32 every k-group uses first slot 0 and loads only after the previous one is released. ``cmd_out_param`` (k-group g) makes the output stage fetch the 9 parameter beats of k-group g into buffer g mod 2 and pulse ``out_cmd_param_done``. No parameters are loaded for a raw INT32 layer. A k-group is resident when both have completed.
 
-The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` keeps its own copy of the command's first slot and k-group and computes the load's end address with its own multiplier. It compares every request address, plus the bytes still to be requested, with that end address, and every commit position, plus the beats still to be committed, with the end slot. A request is offered to the DMA only while its address is beat-aligned and lies in the load's own part of the weight blob, from its own start address up to the end address, so an upset of the request address, the request count, the k-group or the offset never starts a burst in other memory. A request held back this way counts as a disagreement. The length is not bounded the same way, so an upset count can still let the last, shorter burst of a load run up to 15 beats past the end when P · N is not a multiple of 16. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags), and it checks that the landing half selected for the first builder stage is that of the beat before the feed pointer.
+The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` keeps its own copy of the command's first slot and k-group and computes the load's end address with its own multiplier. In every cycle of a load's run state it compares the request address, plus the bytes still to be requested, with that end address, and it compares every commit position, plus the beats still to be committed, with the end slot. A request is offered to the DMA only while its address is beat-aligned and lies in the load's own part of the weight blob, from its own start address up to the end address, and while its length fits between the address and the end address. An upset of the request address, the request count, the k-group or the offset therefore never reads other memory. A request held back this way counts as a disagreement, and so does a count flipped to zero, which stops the requests of the load. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags), and it checks that the landing half selected for the first builder stage is that of the beat before the feed pointer.
 
 A commit whose slot register lies outside the load's own slots (s to s + P − 1 modulo 64) writes neither the weight store nor the filter store. The compare is made on the register that addresses the stores, in the cycle of the write, so a misplaced commit never changes a slot that a running tile reads. Any disagreement of the position check, a blocked commit included, pulses ``wgt_acc_fault`` for both banks, one bank in the cycle after the disagreement and the other one cycle later, so the tiles in flight end with the verdict CHECKER and are retried. The disagreement also keeps the load from reporting done. A load that has ended without its done holds ``wgt_cmd_load_ready`` low until the layer aborts, because the command processor would otherwise take the next load's done as that of the failed load. The k-group therefore never becomes resident, and the layer ends as UNCORRECTABLE, on a second CHECKER verdict while the disagreement lasts or otherwise through the stall bound. The load state leaves idle only while a command is open, rows are committed only in the run state, and ``wgt_cmd_load_done`` is given only for an open command from the idle state.
 

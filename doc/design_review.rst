@@ -165,8 +165,8 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-31
      - N = 32, 3×3, C = 64 (P = 18), K = 128. While k-group 1 loads into slots 32 to 49 and k-group 0 runs from slots 0 to 17, bit 5 of the commit slot flips at slot 33. Rows and both filter copies land in slots 1, 2 and on, the read-time row check, the checksum column and the row checker all see consistent weights, and k-group 0's tiles are written wrong with CLEAN verdicts. The position check only held back the load's done, and the next load's done was then counted for the failed k-group, which ran on slots never written.
      - serious
-     - A commit whose slot lies outside the load's own slots writes neither store. Every position-check disagreement is reported as a checker fault of both banks and the loader holds its ready low until the layer aborts. The position check keeps its own copy of the command's first slot and k-group, and a weight read goes to the DMA only when it lies inside the load's part of the blob. The layer ends UNCORRECTABLE, because slots are not fetched again.
-     - ``upset_wgt_n8``, ``upset_wgt_n32``, ``upset_wgt_req_n8``
+     - A commit whose slot lies outside the load's own slots writes neither store. Every position-check disagreement is reported as a checker fault of both banks and the loader holds its ready low until the layer aborts. The position check keeps its own copy of the command's first slot and k-group, and a weight read goes to the DMA only when it lies, with its whole length, inside the load's part of the blob. The layer ends UNCORRECTABLE, because slots are not fetched again.
+     - ``upset_wgt_n8``, ``upset_wgt_n32``, ``upset_wgt_req_n8``, ``upset_burst_n8``
    * - DR-32
      - An upset of the feeder's bank, pass-first, tile-first or tile-last flag is copied into the array's own record. Pass 5 of tile t + 1 is added into bank 0 while tile t is drained, and the whole pass keeps the column identity. A tile-first flag on pass 4 gives a CLEAN tile that misses passes 0 to 3, because the row checker clears its lanes at the same pass.
      - serious

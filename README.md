@@ -99,7 +99,6 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more hold a pixel-index bit of the first accumulator lane, which makes every lane write the same wrong word. Neither the syndromes nor the drain re-check see that, so a layer made only of single-pass tiles (1×1, C ≤ N) would be written wrong with CLEAN verdicts. The last two hold the accumulator's drain bank select, whose first changed tile is flagged. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
 - The retry and drain records of the command processor (`mnt_cmd_retry`) carry no check. A pointer upset there could duplicate one retried tile and lose another.
 - The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
-- An upset of the weight loader's request count while the last, short burst of a load is presented lets that burst run past the end of the load, by up to 8 beats in `upset_burst_n8` (P·N = 72 or 216 at N = 8). For the last k-group the burst reads past the end of the weight blob, which the interface specification does not allow (`upset_burst_n8`, known). Every such layer still ended UNCORRECTABLE through the stall bound with no wrong byte written and no weight slot outside the load written. At N = 32 every load is a whole number of 16-beat bursts, so the case does not arise there.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
