@@ -222,7 +222,8 @@ module mnt_array_chk #(
   assert property (@(posedge clk_i) disable iff (!live) record_write |-> !record_named);
   a_record_ok :
   assert property (@(posedge clk_i) disable iff (!live) record_ok);
-  // every pass follows the tile sequence, and values reach only a bank the feeder owns
+  // every pass follows the tile sequence in both copies, and values reach only a bank the feeder
+  // owns
   a_pass_sequence :
   assert property (@(posedge clk_i) disable iff (!live) !seq_bad);
   a_head_owned :
@@ -307,7 +308,7 @@ bind mnt_array mnt_array_chk #(
     .exit_lost            (u_exit.lost),
     .exit_full            (u_exit.full),
     .arr_idle_o           (arr_idle_o),
-    .seq_bad              (u_side.pass_start && u_side.seq_bad),
+    .seq_bad              (u_side.pass_start && (u_side.seq_bad || u_side.seq_split)),
     .head_unowned         (u_side.head_valid_i && !u_side.feed_q[u_side.head_bank_i]),
     .record_ok            (&u_side.line_ok && u_side.wr_ok),
     .record_write         (u_side.pass_start),

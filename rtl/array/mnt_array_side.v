@@ -58,10 +58,12 @@ module mnt_array_side #(
   // records live from the first pixel in to the last pixel checked
   localparam integer DEPTH = 1 << $clog2((DELAY - 1) / PASS_MIN_PERIOD + 2);
   localparam integer IDX_W = $clog2(DEPTH);
-  localparam integer REC_W = 7;
+  localparam integer REC_W = 10;
+  localparam integer REC_PAR = 6;
   localparam integer REC_BAD = 5;
   localparam integer REC_BANK = 4;
   localparam integer REC_TILE_LAST = 2;
+  localparam integer REC_COPY = 7;
 
   genvar i;
 
@@ -97,6 +99,14 @@ module mnt_array_side #(
   reg [1:0] used_q;
   reg seq_bad_s1;
 
+  // second copy of the sequence, counting the passes left, with its own view of the banks
+  reg left_open_q;
+  reg left_bank_q;
+  reg left_reject_q;
+  reg [PASS_W-1:0] left_count_q;
+  reg [1:0] left_unfed_q;
+  reg [1:0] left_used_q;
+
   wire pass_start = in_valid_i && in_first_i;
   wire seq_ok = (^{seq_open_q, seq_bank_q, seq_reject_q, seq_count_q}) == seq_par_q;
   wire seq_first = !seq_open_q || !seq_ok;
@@ -115,6 +125,18 @@ module mnt_array_side #(
   wire seq_stray = seq_first && !in_tile_first_i;
   wire seq_close = seq_last && !seq_stray;
 
+  wire left_first = !left_open_q;
+  wire [PASS_W-1:0] left_base = left_first ? passes_i : left_count_q;
+  wire [PASS_W-1:0] left_count = left_base - 1'b1;
+  wire left_last = left_count == {PASS_W{1'b0}};
+  wire left_bank = left_first ? in_bank_i : left_bank_q;
+  wire left_owned = !left_unfed_q[in_bank_i] && !left_used_q[in_bank_i];
+  wire left_reject = left_first ? !left_owned : left_reject_q;
+  wire left_stray = left_first && !in_tile_first_i;
+  wire left_close = left_last && !left_stray;
+  wire [2:0] left_rec = {left_bank, left_first, left_close && !left_reject};
+  wire seq_split = left_rec != {seq_bank, seq_first, seq_close && !reject};
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_open_q <= 1'b0;
@@ -128,7 +150,7 @@ module mnt_array_side #(
     end else begin
       feed_q <= feed_i;
       used_q <= used_q & feed_q;
-      seq_bad_s1 <= pass_start && seq_bad;
+      seq_bad_s1 <= pass_start && (seq_bad || seq_split);
       if (layer_start_i) begin
         seq_open_q <= 1'b0;
         seq_bank_q <= 1'b0;
@@ -148,20 +170,50 @@ module mnt_array_side #(
     end
   end
 
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_open_q <= 1'b0;
+      left_bank_q <= 1'b0;
+      left_reject_q <= 1'b0;
+      left_count_q <= {PASS_W{1'b0}};
+      left_unfed_q <= 2'b11;
+      left_used_q <= 2'b00;
+    end else begin
+      left_unfed_q <= ~feed_i;
+      left_used_q  <= left_used_q & ~left_unfed_q;
+      if (layer_start_i) begin
+        left_open_q <= 1'b0;
+        left_bank_q <= 1'b0;
+        left_reject_q <= 1'b0;
+        left_count_q <= {PASS_W{1'b0}};
+      end else if (pass_start) begin
+        left_open_q <= !left_close && !left_stray;
+        left_bank_q <= left_bank;
+        left_reject_q <= left_reject;
+        left_count_q <= left_count;
+        if (left_first && !left_stray) begin
+          left_used_q[in_bank_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // pass records, written at the first pixel in with the flags the pass should carry
   wire [IDX_W-1:0] next_ptr = wr_ptr_q + 1'b1;
   wire [IDX_W-1:0] in_idx = pass_start ? next_ptr : wr_ptr_q;
   // a tile whose first pass named a bank it may not use has no end, because its bank is unknown
-  wire [REC_W-2:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close && !reject, in_tag_i};
+  wire [REC_PAR-1:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close && !reject, in_tag_i};
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
-  // the records are reset, so that an index moved by an upset never reads an unwritten entry
+  // an entry also keeps the second copy's bank and flags, and it is sound only where both
+  // copies agree and the parity holds. Entries reset to a pair that disagrees, so that an entry
+  // read before it is written is never trusted.
   for (i = 0; i < DEPTH; i = i + 1) begin : g_rec
     always @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rec_q[i] <= {REC_W{1'b0}};
+        rec_q[i] <= {3'b001, {(REC_W - 3) {1'b0}}};
       end else if (pass_start && next_ptr == i) begin
-        rec_q[i] <= {^in_rec, in_rec};
+        rec_q[i] <= {left_rec, ^in_rec, in_rec};
       end
     end
   end
@@ -170,7 +222,8 @@ module mnt_array_side #(
   wire head_valid = exp_valid_q[HEAD-1];
   wire head_first = exp_first_q[HEAD-1];
   wire [REC_W-1:0] head_rec = rec_q[exp_idx_q[(HEAD-1)*IDX_W+:IDX_W]];
-  wire head_rec_ok = !(^head_rec);
+  wire head_rec_ok = !(^head_rec[REC_PAR:0]) &&
+      (head_rec[REC_W-1:REC_COPY] == head_rec[REC_BANK:REC_TILE_LAST]);
   wire head_ok = head_valid && line_ok[HEAD-1] && head_rec_ok && (head_first_i == head_first) &&
       (head_bank_i == head_rec[REC_BANK]) && !head_rec[REC_BAD] && feed_q[head_bank_i];
   wire head_drop = head_valid_i && !head_ok;
@@ -192,11 +245,12 @@ module mnt_array_side #(
   wire exp_last = exp_valid && (!exp_valid_q[DELAY-2] || exp_first_q[DELAY-2]);
   wire [PIX_W-1:0] exp_pixel = exp_first ? {PIX_W{1'b0}} : pixel_q;
   wire [REC_W-1:0] rec = rec_q[exp_idx_q[(DELAY-1)*IDX_W+:IDX_W]];
-  wire rec_ok = !(^rec);
+  wire rec_ok = !(^rec[REC_PAR:0]) && (rec[REC_W-1:REC_COPY] == rec[REC_BANK:REC_TILE_LAST]);
   wire rec_bank = rec[REC_BANK];
   wire [REC_BANK:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
   wire sound = line_ok[DELAY-1] && (!exp_valid || rec_ok);
-  wire trusted = sound && line_ok[DELAY-2];
+  // a record of another pass names another tag, so the end then comes from the travelling flags
+  wire trusted = sound && line_ok[DELAY-2] && (!exp_valid || chk_tag_i == rec[1:0]);
 
   wire mismatch = !sound || (chk_valid_i != exp_valid) ||
                   (exp_valid && ((chk_first_i != exp_first) ||
