@@ -99,7 +99,7 @@ module mnt_array_side #(
   reg [1:0] used_q;
   reg seq_bad_s1;
 
-  // second copy of the sequence, counting the passes left, with its own view of the banks
+  // second copy of the sequence check, counting down
   reg left_open_q;
   reg left_bank_q;
   reg left_reject_q;
@@ -172,25 +172,25 @@ module mnt_array_side #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      left_open_q <= 1'b0;
-      left_bank_q <= 1'b0;
+      left_open_q   <= 1'b0;
+      left_bank_q   <= 1'b0;
       left_reject_q <= 1'b0;
-      left_count_q <= {PASS_W{1'b0}};
-      left_unfed_q <= 2'b11;
-      left_used_q <= 2'b00;
+      left_count_q  <= {PASS_W{1'b0}};
+      left_unfed_q  <= 2'b11;
+      left_used_q   <= 2'b00;
     end else begin
       left_unfed_q <= ~feed_i;
       left_used_q  <= left_used_q & ~left_unfed_q;
       if (layer_start_i) begin
-        left_open_q <= 1'b0;
-        left_bank_q <= 1'b0;
+        left_open_q   <= 1'b0;
+        left_bank_q   <= 1'b0;
         left_reject_q <= 1'b0;
-        left_count_q <= {PASS_W{1'b0}};
+        left_count_q  <= {PASS_W{1'b0}};
       end else if (pass_start) begin
-        left_open_q <= !left_close && !left_stray;
-        left_bank_q <= left_bank;
+        left_open_q   <= !left_close && !left_stray;
+        left_bank_q   <= left_bank;
         left_reject_q <= left_reject;
-        left_count_q <= left_count;
+        left_count_q  <= left_count;
         if (left_first && !left_stray) begin
           left_used_q[in_bank_i] <= 1'b1;
         end
@@ -205,9 +205,7 @@ module mnt_array_side #(
   wire [REC_PAR-1:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close && !reject, in_tag_i};
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
-  // an entry also keeps the second copy's bank and flags, and it is sound only where both
-  // copies agree and the parity holds. Entries reset to a pair that disagrees, so that an entry
-  // read before it is written is never trusted.
+  // entries reset with copies that differ, so an entry that was never written is not trusted
   for (i = 0; i < DEPTH; i = i + 1) begin : g_rec
     always @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -249,7 +247,8 @@ module mnt_array_side #(
   wire rec_bank = rec[REC_BANK];
   wire [REC_BANK:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
   wire sound = line_ok[DELAY-1] && (!exp_valid || rec_ok);
-  // a record of another pass names another tag, so the end then comes from the travelling flags
+  // a record read through a wrong index holds another tag, and the end then follows the
+  // travelling flags
   wire trusted = sound && line_ok[DELAY-2] && (!exp_valid || chk_tag_i == rec[1:0]);
 
   wire mismatch = !sound || (chk_valid_i != exp_valid) ||
@@ -300,10 +299,8 @@ module mnt_array_side #(
       end
       end_valid_s1 <= end_now;
       end_bank_s1 <= end_bank;
-      err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok ||
-          seq_bad_s1;
-      err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok ||
-          seq_bad_s1;
+      err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok || seq_bad_s1;
+      err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok || seq_bad_s1;
     end
   end
 
