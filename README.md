@@ -60,7 +60,8 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 | `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler with its progress bounds and the verdict logic, and the same properties as SVA in the simulator |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied to a copy of the RTL, against the test that must catch it |
 | `make faultsim-sample` | the stuck-at fault simulation flow on a fixed sample of 384 faults, failing below 99 % |
-| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator with kyupy over a recorded top-level run, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 8 CPU hours) |
+| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 8 CPU hours), then the cross-check |
+| `make faultsim-crosscheck` | a few faults of the array simulated by kyupy's own simulator and by the fault loop, compared on every array output in every cycle of the first 600 (`FAULTSIM_RUN` names the finished run, default `full`) |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
 | `make pnr` | each block at N = 8 (and one accumulator lane at N = 32) synthesized, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners, its reports checked and its routed netlist proved equal to its RTL |
 | `make gls` | the synthesized N = 8 netlist of the whole block in the top-level smoke test, started from unknown values |
