@@ -40,7 +40,7 @@ def size_of(test):
 DEPOSIT_TESTS = (
     "+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req", "+TEST=upset_cmd",
     "+TEST=upset_skew", "+TEST=upset_done", "+TEST=upset_burst", "+TEST=upset_retry",
-    "+TEST=fault_hold_pixel", "+TEST=fault_hold_bank",
+    "+TEST=fault_hold_pixel", "+TEST=fault_hold_bank", "+TEST=meet_bus_check",
 )
 
 

@@ -3453,6 +3453,7 @@ package mnt_tb_pkg;
 `include "ext/wrap_tests.svh"
 `include "ext/hold_tests.svh"
 `include "ext/upset_retry_tests.svh"
+`include "ext/meet_check_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3493,6 +3494,8 @@ package mnt_tb_pkg;
         "meet_err_abort": test_meet_err_abort();
         "meet_rd_wr_err": test_meet_rd_wr_err();
         "meet_log_order": test_meet_log_order();
+        "meet_bus_check": test_meet_bus_check();
+        "meet_last_err": test_meet_last_err();
         "wrap": test_wrap();
         "edge_s2": test_edge_s2();
         default: mnt_report::error($sformatf("unknown test %s", test));

@@ -432,6 +432,7 @@
     longint meet_fed;
     longint meet_at;
     bit meet_issued;
+    tb_time meet_fed_t;
 
     // aim < 0 leaves the second cause out, and a bound of 0 holds no tile end
     task meet_layer(bit bus_cause, bit hold_end, longint aim, output longint fed, output longint at,
@@ -459,6 +460,7 @@
       meet_issued = 0;
       meet_fed = -1;
       meet_at = -1;
+      if (meet_errs != null) meet_clear();
       push(l);
       fork
         begin
@@ -467,6 +469,7 @@
           hang_wait_pass(2, meet_passes - 1);
           start = progress.cycle;
           meet_fed = start + progress.pass_pixels - 1;
+          meet_fed_t = $time + (progress.pass_pixels - 1) * period;
           nominal = meet_fed + (n + 2) + n + 1;
           tb.inject.array_checks(0);
           if (meet_hold) begin
@@ -559,6 +562,21 @@
       end else mnt_report::error($sformatf("%s: neither cause reached the command processor", l.name));
       if (met) meet_count++;
 
+      // the bound passes 1,025 cycles after the last pixel and wins up to two cycles after the
+      // handshake of the write error, taken at the port
+      if (meet_bus && meet_hold && meet_aim >= 0 && meet_errs.wr_t != 0) begin
+        longint offset;
+        bit [3:0] want;
+        offset = (longint'(meet_fed_t) + longint'(prm::TILE_VERDICT_MAX + 1) * longint'(period) -
+                  (longint'(meet_errs.wr_t) - longint'(period / 2))) / longint'(period);
+        want = offset <= 2 ? CODE_UNCORRECTABLE : CODE_WR_SLVERR;
+        mnt_report::note($sformatf("%s: bound passed %0d cycles after the handshake", l.name, offset));
+        mnt_report::check(code == want, $sformatf(
+                          "%s: code %s with the bound %0d cycles after the handshake, expected %s",
+                          l.name, code_name(code), offset, code_name(want)));
+        if (offset >= 1 && offset <= 2) meet_handshake[offset-1]++;
+      end
+
       mnt_report::check(fault_log.size() == expect_log.size(), $sformatf(
                         "%s: %0d log entries, expected %0d", l.name, fault_log.size(),
                         expect_log.size()));
@@ -587,11 +605,17 @@
     endtask
 
     int meet_count;
+    int meet_handshake[2];
 
     task test_meet(bit bus);
       longint fed, at, bound_delay, cause_delay;
       bit [3:0] code;
       hang_start();
+      if (bus && meet_errs == null) begin
+        meet_errs = new();
+        axi.observers.push_back(meet_errs);
+      end
+      meet_handshake = '{0, 0};
       set_irq_enable(4'hf);
       fork
         cause_watch();
@@ -610,6 +634,10 @@
       for (int shift = -1; shift <= 1; shift++)
         meet_layer(bus, 1, bound_delay - cause_delay + 2 + shift, fed, at, code);
       mnt_report::check(meet_count > 0, "the two causes never met in one cycle");
+      if (bus)
+        mnt_report::check(meet_handshake[0] > 0 && meet_handshake[1] > 0, $sformatf(
+                          "bound passed one cycle after the handshake in %0d layers, two in %0d",
+                          meet_handshake[0], meet_handshake[1]));
       mnt_report::note($sformatf("%0d layers with both causes in one cycle", meet_count));
       end_checks();
     endtask
