@@ -268,9 +268,9 @@ A pass that breaks one of these rules, and every later pass of a tile whose firs
 
 The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. A record entry is sound only when its parity holds and both copies gave it the same bank and flags, and a pass on which the copies differ is also reported as a sideband fault of both banks. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
 
-A single upset can corrupt the record or the travelling sideband, never both. Wherever the record is read, a part that is not sound is replaced by the travelling flags, and the case is reported as a sideband fault.
+A single upset can corrupt the record or the travelling sideband, never both. A record that is not sound never lets a value through: at the output its pixels are dropped. Where the record only decides a tile end or the bank that a fault is charged to, the travelling sideband is used in its place. Either case is reported as a sideband fault.
 
-* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with a record that passes its parity, the record's drop bit is clear and the bank is fed. A disagreeing pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault of the bank that the record names, or of the travelling bank when the record fails its parity. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
+* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with a sound record, the record's drop bit is clear and the bank is fed. Any other pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault. A record whose parity holds but whose two copies differ therefore drops its pixels even when they agree with both copies. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
 * Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record, and every difference or parity failure is reported in the same way.
 * The exit totals follow the valid pixels and pass boundaries of the record, so they stay paired with the feeder's pass totals after a sideband upset.
 * The end of every tile is taken from the record. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``. While the record of the pixel or of the pixel after it is not sound, or the pixel's record holds another pass tag than the travelling sideband, the end and its bank are taken from the travelling sideband. An upset of the record and a record read through a wrong index therefore neither lose the end of a tile nor add one.
