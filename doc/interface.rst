@@ -177,7 +177,7 @@ Registers
 
 Counters are 32 bits wide, wrap to zero, and are cleared only by reset.
 
-STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort.
+STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort, from the cycle after the first cause of the abort is acted on until BUSY falls. After CTRL.ABORT it rises in the cycle after the access phase, and after an error response three cycles after its handshake.
 
 ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1, and it follows a change of either register by at most one cycle. IRQ_STATUS bits are set by events and cleared by writing 1. LAYER_DONE is set when a layer ends with code OK, LAYER_ERROR when a layer ends with any other code, CORRECTED when a tile is written after a CORRECTED, ROW_CHECK or COL_CHECK verdict, and LOG_OVERFLOW when an error-log entry is dropped.
 
@@ -228,7 +228,17 @@ CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes ever
 Clean abort
 ~~~~~~~~~~~
 
-A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address later than 8 cycles after the access phase of the ABORT write or the error response, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
+A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address later than 8 cycles after the access phase of the ABORT write or the error response, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct.
+
+A cause of the clean abort is acted on in the cycle given below.
+
+* An error response is acted on two cycles after its handshake.
+* CTRL.ABORT is acted on in the access phase of its write.
+* A passed progress bound is acted on in the cycle in which it is passed.
+* A second failing verdict of a tile is acted on in the cycle after the verdict is taken.
+* A failed check of the command processor's own records is acted on in the first cycle in which the failing record is checked (for a refused verdict, the cycle after it is taken).
+
+The first cause that is acted on gives the layer its code. Of causes acted on in the same cycle, a second failure, a passed bound or a record check comes first, then a bus error, then CTRL.ABORT. From the next cycle the layer is ending through the clean abort, and a later cause changes neither the code nor ``fault_o``, registers no bus error, and appends no record-check entry, because the records are not checked while the layer aborts. A layer never ends before an error response that it has received is acted on, so an error response that is the last response of a layer whose tiles are all written ends that layer with the error's code. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
 
 Layer descriptor
 ----------------
@@ -504,10 +514,14 @@ Requests that meet
      - the oldest entry is removed and the new entry is dropped
    * - an entry arrives at an empty log
      - LOG_ENTRY0 to LOG_ENTRY3 show it from the next cycle
-   * - a second failure of a tile, or a passed progress bound, in the same cycle as an error response or CTRL.ABORT
+   * - a passed progress bound or a failed record check acted on in cycle H + 1 or H + 2, or a second failing verdict taken in cycle H or H + 1, where H is the handshake of an error response
      - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written
-   * - an error response, CTRL.ABORT, a second failure or a passed progress bound while the layer is already ending through the clean abort
-     - ignored, the layer keeps the code of the first cause
+   * - the same causes acted on in cycle H + 3 or later
+     - the layer ends with the code of the bus error, LAYER_STATUS bits 10:8 and ERR_ADDR are written for it, ``fault_o`` does not rise and no record-check entry is appended
+   * - a second failure, a passed progress bound or a failed record check acted on in the access phase of CTRL.ABORT
+     - the layer ends with code UNCORRECTABLE and ``fault_o`` rises
+   * - an error response, CTRL.ABORT, a second failure, a passed progress bound or a failed record check while the layer is already ending through the clean abort
+     - ignored, the layer keeps the code of the first cause and ``fault_o`` does not rise
    * - an error response whose handshake is in the cycle of the access phase of CTRL.ABORT, or one cycle before it
      - the layer ends with code ABORTED, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written, because an error response is acted on two cycles after its handshake
    * - an error response whose handshake is two or more cycles before the access phase of CTRL.ABORT
