@@ -214,15 +214,41 @@ module mnt_cmd_bank (
   // own record check, reported once per layer
   reg check_seen_q;
 
+  // the whole tile record of each bank, flags included, against the parity kept with it
+  wire [DRAIN_W-1:0] bank_record[0:BANKS-1];
+  wire [BANKS-1:0] record_good;
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_record
+      assign bank_record[b] = {
+        bank_retry_q[b],
+        bank_noclean_q[b],
+        bank_group_q[b],
+        bank_tile_q[b],
+        bank_index_q[b],
+        bank_oy_q[b],
+        bank_ox_q[b],
+        bank_pixels_q[b]
+      };
+      assign record_good[b] = bank_record_parity_q[b] == ^bank_record[b];
+    end
+  endgenerate
+
   // verdict handling, a verdict taken under abort is logged and dropped
   wire vrd_take = acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o;
   wire vrd_fail = vrd_kind_s1 >= VRD_UNCORR;
   wire vrd_second = bank_retry_q[vrd_bank_s1];
-  wire vrd_act = vrd_valid_s1 && (vrd_accept_s1 || abort_i);
+
+  // a verdict whose tile record fails its parity is refused like one for the wrong bank, because
+  // its second-attempt flag decides between a retry and the end of the layer
+  wire vrd_record_good = record_good[vrd_bank_s1];
+  wire vrd_good = vrd_accept_s1 && vrd_record_good;
+  wire vrd_act = vrd_valid_s1 && (vrd_good || abort_i);
   wire vrd_keep = vrd_act && !abort_i && !vrd_fail;
   wire vrd_retry = vrd_act && !abort_i && vrd_fail && !vrd_second;
   wire vrd_uncorr = vrd_act && !abort_i && vrd_fail && vrd_second;
-  wire vrd_reject = vrd_valid_s1 && !vrd_accept_s1 && !abort_i;
+  wire vrd_reject = vrd_valid_s1 && !vrd_good && !abort_i;
+  wire vrd_noclean = vrd_kind_s1 != VRD_CLEAN;
 
   // a drain fault is a failing verdict of a tile that has left its bank, and a drain record that
   // fails its parity is left to the record check
@@ -270,35 +296,17 @@ module mnt_cmd_bank (
   wire drain_head = drain_wait_bank_q;
 
   // records of drained tiles and of tiles waiting for their retry
-  wire [TILE_W-1:0] vrd_record = {
-    bank_group_q[vrd_bank_s1],
-    bank_tile_q[vrd_bank_s1],
-    bank_index_q[vrd_bank_s1],
-    bank_oy_q[vrd_bank_s1],
-    bank_ox_q[vrd_bank_s1],
-    bank_pixels_q[vrd_bank_s1]
-  };
-  wire [DRAIN_W-1:0] drain_record = {
-    bank_retry_q[drain_head],
-    bank_noclean_q[drain_head],
-    bank_group_q[drain_head],
-    bank_tile_q[drain_head],
-    bank_index_q[drain_head],
-    bank_oy_q[drain_head],
-    bank_ox_q[drain_head],
-    bank_pixels_q[drain_head]
-  };
+  wire [TILE_W-1:0] vrd_record = bank_record[vrd_bank_s1][TILE_W-1:0];
+  wire [DRAIN_W-1:0] drain_record = bank_record[drain_head];
 
-  // the tile record of a bank carries parity from its issue, checked where it is copied out
-  wire vrd_record_good = bank_record_parity_q[vrd_bank_s1] == ^vrd_record;
-  wire drain_record_good = bank_record_parity_q[drain_head] == ^drain_record[TILE_W-1:0];
+  // the record is checked at its verdict and in every cycle it waits for the drain register
+  wire drain_record_good = record_good[drain_head];
   wire drain_go = drain_can && drain_record_good;
 
   // the bank table and the drain register must agree, a flipped state never starts a drain
   wire table_bad = !(&state_good) || (drain_wait_q && !kept[drain_wait_bank_q]) ||
       (cmd_out_drain_valid_o && !kept[cmd_out_drain_bank_o]) ||
-      (drain_wait_q && !drain_record_good) || (vrd_retry && !vrd_record_good) ||
-      (run_i && retry_check);
+      (drain_wait_q && !drain_record_good) || (run_i && retry_check);
   wire check = (vrd_reject || table_bad || check_fault_i) && !abort_i && !check_seen_q;
 
   mnt_cmd_retry #(
@@ -416,11 +424,16 @@ module mnt_cmd_bank (
         bank_ox_q[issue_bank_i]            <= issue_ox;
         bank_pixels_q[issue_bank_i]        <= issue_pixels;
         bank_retry_q[issue_bank_i]         <= issue_retry_i;
-        bank_record_parity_q[issue_bank_i] <= ^issue_entry_i;
+        bank_noclean_q[issue_bank_i]       <= 1'b0;
+        bank_record_parity_q[issue_bank_i] <= issue_retry_i ^ (^issue_entry_i);
         last_issue_q                       <= issue_bank_i;
       end
+
+      // the stored parity follows the change of the flag and is never taken from the record
       if (vrd_keep) begin
-        bank_noclean_q[vrd_bank_s1] <= vrd_kind_s1 != VRD_CLEAN;
+        bank_noclean_q[vrd_bank_s1] <= vrd_noclean;
+        bank_record_parity_q[vrd_bank_s1] <= bank_record_parity_q[vrd_bank_s1] ^
+            bank_noclean_q[vrd_bank_s1] ^ vrd_noclean;
       end
     end
   end

@@ -77,6 +77,8 @@ module mnt_cmd_chk #(
     input logic        retry_push,
     input logic [ 3:0] retry_stored,
     input logic        retry_check,
+    input logic [ 1:0] bank_record_good,
+    input logic [ 1:0] bank_retry,
     input logic        log_pop,
     input logic        layer_end,
     input logic        reject
@@ -460,6 +462,12 @@ module mnt_cmd_chk #(
   assert property (retry_push |-> retry_stored < 8);
   a_retry_records_good :
   assert property (running_q |-> !retry_check);
+  a_bank_records_good :
+  assert property (running_q |-> &bank_record_good);
+  a_bank_second_0 :
+  assert property (running_q && bank_owner[0] != FREE |-> bank_retry[0] == bank_second[0]);
+  a_bank_second_1 :
+  assert property (running_q && bank_owner[1] != FREE |-> bank_retry[1] == bank_second[1]);
 
   // fault output
   a_fault_sticky :
@@ -591,6 +599,8 @@ bind mnt_cmd mnt_cmd_chk #(
     .retry_push(u_bank.retry_push),
     .retry_stored(u_bank.u_retry.retry_stored_q),
     .retry_check(u_bank.retry_check),
+    .bank_record_good(u_bank.record_good),
+    .bank_retry(u_bank.bank_retry_q),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)
