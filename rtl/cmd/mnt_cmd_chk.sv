@@ -462,12 +462,12 @@ module mnt_cmd_chk #(
   assert property (retry_push |-> retry_stored < 8);
   a_retry_records_good :
   assert property (running_q |-> !retry_check);
-  a_bank_records_good :
-  assert property (running_q |-> &bank_record_good);
-  a_bank_second_0 :
-  assert property (running_q && bank_owner[0] != FREE |-> bank_retry[0] == bank_second[0]);
-  a_bank_second_1 :
-  assert property (running_q && bank_owner[1] != FREE |-> bank_retry[1] == bank_second[1]);
+  a_bank_record_0 :
+  assert property (running_q && bank_owner[0] != FREE |->
+      bank_record_good[0] && bank_retry[0] == bank_second[0]);
+  a_bank_record_1 :
+  assert property (running_q && bank_owner[1] != FREE |->
+      bank_record_good[1] && bank_retry[1] == bank_second[1]);
 
   // fault output
   a_fault_sticky :
