@@ -608,8 +608,9 @@ module fv_cmd_sched (
     always_comb begin
       if (!init_q) begin
         helper_record_parity: assert (dut.u_bank.bank_state_q[b] == FREE || dut.u_bank.bank_record_parity_q[b] ==
-                                      ^{dut.u_bank.bank_group_q[b], dut.u_bank.bank_tile_q[b], dut.u_bank.bank_index_q[b],
-                                      dut.u_bank.bank_oy_q[b], dut.u_bank.bank_ox_q[b], dut.u_bank.bank_pixels_q[b]});
+                                      ^{dut.u_bank.bank_retry_q[b], dut.u_bank.bank_noclean_q[b], dut.u_bank.bank_group_q[b],
+                                      dut.u_bank.bank_tile_q[b], dut.u_bank.bank_index_q[b], dut.u_bank.bank_oy_q[b],
+                                      dut.u_bank.bank_ox_q[b], dut.u_bank.bank_pixels_q[b]});
       end
       if (!init_q && owner_q[b] != FREE) begin
         helper_record: assert (tile_group_q[b] == dut.u_bank.bank_group_q[b] && tile_oy_q[b] == dut.u_bank.bank_oy_q[b] &&

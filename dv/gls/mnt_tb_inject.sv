@@ -135,6 +135,27 @@ module mnt_tb_inject #(
     now  = '0;
   endtask
 
+  function automatic int bank_fed(bit second);
+    $error("gate level: no bank table to read");
+    return -1;
+  endfunction
+
+  function automatic int bank_drain_waiting();
+    $error("gate level: no bank table to read");
+    return -1;
+  endfunction
+
+  task automatic bank_flag_flip(int bank, bit noclean, output logic old, output logic now);
+    $error("gate level: no bank record to flip");
+    old = 1'b0;
+    now = 1'b0;
+  endtask
+
+  function automatic int groups_released();
+    $error("gate level: no scheduler state to read");
+    return 0;
+  endfunction
+
   function automatic int nest_tile_width();
     $error("gate level: no loop nest to read");
     return 0;

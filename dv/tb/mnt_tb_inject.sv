@@ -545,6 +545,37 @@ module mnt_tb_inject #(
 `endif
   endtask
 
+  // a bank being fed whose second-attempt flag has the given value, or -1
+  function automatic int bank_fed(bit second);
+    for (int bank = 0; bank < 2; bank++)
+    if (tb.dut.u_cmd.u_bank.bank_state_q[bank] == 2'd1 &&
+        tb.dut.u_cmd.u_bank.bank_retry_q[bank] == second)
+      return bank;
+    return -1;
+  endfunction
+
+  // the bank whose kept verdict waits for the drain register in this cycle, or -1
+  function automatic int bank_drain_waiting();
+    if (tb.dut.u_cmd.u_bank.drain_wait_q !== 1'b1) return -1;
+    return int'(tb.dut.u_cmd.u_bank.drain_wait_bank_q);
+  endfunction
+
+  // the second-attempt or the non-clean flag of a bank's tile record, deposited
+  task automatic bank_flag_flip(int bank, bit noclean, output logic old, output logic now);
+    old = noclean ? tb.dut.u_cmd.u_bank.bank_noclean_q[bank] :
+        tb.dut.u_cmd.u_bank.bank_retry_q[bank];
+    now = !old;
+`ifndef VERILATOR
+    if (noclean) tb.dut.u_cmd.u_bank.bank_noclean_q[bank] = now;
+    else tb.dut.u_cmd.u_bank.bank_retry_q[bank] = now;
+`endif
+  endtask
+
+  // k-groups released so far in the layer
+  function automatic int groups_released();
+    return int'(tb.dut.u_cmd.u_sched.released_q);
+  endfunction
+
   // one bit of the loop nest's tile index, deposited into the copy that issues the jobs
   function automatic int nest_tile_width();
     return $bits(tb.dut.u_cmd.u_sched.u_nest.tile_o);

@@ -2,7 +2,9 @@
     localparam int UPSET_BANK_STATE = 1;
     localparam int UPSET_NEST_TILE = 2;
     localparam int UPSET_BANK_ORIGIN = 3;
-    localparam int UPSET_KINDS = 4;
+    localparam int UPSET_BANK_SECOND = 4;
+    localparam int UPSET_BANK_NOCLEAN = 5;
+    localparam int UPSET_KINDS = 6;
 
     int upset_outcomes[UPSET_KINDS][2];
 
@@ -12,6 +14,8 @@
         UPSET_BANK_STATE: return "bank state";
         UPSET_NEST_TILE: return "nest tile";
         UPSET_BANK_ORIGIN: return "bank origin";
+        UPSET_BANK_SECOND: return "bank second";
+        UPSET_BANK_NOCLEAN: return "bank non-clean";
         default: return "?";
       endcase
     endfunction
@@ -47,10 +51,10 @@
       mnt_free_model m;
       bit [127:0] expect_log[$];
       bit [3:0] code;
-      int prior, tile, pass, skip, bank, bit_index;
-      bit flipped;
+      int prior, tile, pass, skip, bank, bit_index, corrected_before, model_corrected;
+      bit flipped, waiting;
       string text;
-      logic old_bank;
+      logic old_bank, old_flag, new_flag;
       logic [1:0] old_state, new_state;
       logic [31:0] old_tile, new_tile;
       process helper;
@@ -65,7 +69,9 @@
       bit_index = kind == UPSET_BANK_STATE ? (index / 2) % 2 :
           kind == UPSET_NEST_TILE ? (index == 0 && m.tiles > 8 ? 3 : fault_rng.below(4)) :
           kind == UPSET_BANK_ORIGIN ? fault_rng.below(3) : 0;
+      waiting = kind == UPSET_BANK_NOCLEAN && index % 2 == 0;
       prior = fault_inj.retry_jobs;
+      corrected_before = fault_corrected;
       flipped = 0;
       text = "";
       fault_push(l);
@@ -78,6 +84,10 @@
             hang_wait_pass(tile, kind == UPSET_NEST_TILE ? 0 : pass);
             repeat (fault_rng.below(m.tile_count(tile % m.tiles))) @(negedge sys.clk);
           end
+
+          // the non-clean flag is live only from a kept verdict until its drain is issued, which
+          // is often the next cycle, so the flip lands in a cycle in which the verdict waits
+          if (waiting) do @(negedge sys.clk); while (tb.inject.bank_drain_waiting() < 0);
 
           // the checkers of both units watch the flipped values as well, and the array's checks
           // the bank ownership that a flipped bank state changes
@@ -102,6 +112,18 @@
               tb.inject.nest_tile_flip(bit_index, old_tile, new_tile);
               text = $sformatf("nest tile %0d -> %0d in tile %0d", old_tile, new_tile, tile);
             end
+            UPSET_BANK_SECOND, UPSET_BANK_NOCLEAN: begin
+              bank = -1;
+              while (bank < 0) begin
+                bank = waiting ? tb.inject.bank_drain_waiting() : tb.inject.bank_fed(0);
+                if (bank < 0) @(negedge sys.clk);
+              end
+              tb.inject.bank_flag_flip(bank, kind == UPSET_BANK_NOCLEAN, old_flag, new_flag);
+              text = $sformatf("bank %0d %s flag %b -> %b in tile %0d pass %0d%s", bank,
+                               kind == UPSET_BANK_NOCLEAN ? "non-clean" : "second-attempt",
+                               old_flag, new_flag, tile, pass,
+                               waiting ? " while its drain waits" : "");
+            end
             default: begin
               tb.inject.bank_origin_flip(bit_index, bank, old_tile, new_tile);
               text = $sformatf("bank %0d origin column %0d -> %0d in tile %0d pass %0d", bank,
@@ -125,6 +147,15 @@
       mnt_report::check(code == (flipped ? CODE_UNCORRECTABLE : CODE_OK), $sformatf(
                         "%s: %s ended %s", l.name, flipped ? text : "no upset", code_name(code)));
       record_check(l, code, expect_log, -1, prior);
+
+      // a tile is counted as corrected only after a non-clean verdict of the model
+      model_corrected = 0;
+      foreach (m.history[i])
+        if (m.history[i].v.kind inside {VRD_CORRECTED, VRD_ROW_CHECK, VRD_COL_CHECK})
+          model_corrected++;
+      mnt_report::check(fault_corrected - corrected_before <= model_corrected, $sformatf(
+                        "%s: CNT_CORRECTED rose by %0d, the model has %0d non-clean verdicts",
+                        l.name, fault_corrected - corrected_before, model_corrected));
       upset_outcomes[kind][code == CODE_OK]++;
       if (code != CODE_OK) hang_next();
     endtask

@@ -1,8 +1,12 @@
-    // field numbers of the retry and drain records, as mnt_tb_inject numbers them
-    localparam int RETRY_FIELDS = 14;
+    // field numbers of the retry and drain records, as mnt_tb_inject numbers them, then the
+    // stored count once the retry's k-group is released and the flag of a bank fed with a retry
+    localparam int RETRY_FIELDS = 16;
+    localparam int RETRY_FIELD_STORED = 2;
     localparam int RETRY_FIELD_HEAD = 5;
     localparam int RETRY_FIELD_DRAIN = 8;
     localparam int RETRY_FIELD_DRAIN_OUT = 13;
+    localparam int RETRY_FIELD_RELEASED = 14;
+    localparam int RETRY_FIELD_SECOND = 15;
 
     int retry_flips[RETRY_FIELDS];
     int retry_missed[RETRY_FIELDS];
@@ -23,16 +27,24 @@
         11: return "drain_parity_q";
         12: return "drain slot";
         13: return "drain read entry";
+        14: return "stored, released";
+        15: return "bank_retry_q";
         default: return "?";
       endcase
     endfunction
 
     // A retry is pending from its push until the job is issued, first in the memory and then in
     // the head register. The drain record read out for a failed drain re-check is copied into the
-    // retry records in the cycle after its read, so that cycle is the one for its flip.
-    function bit retry_phase(int field);
+    // retry records in the cycle after its read, so that cycle is the one for its flip. The count
+    // goes from 0 to 1 after k-group 0 is released and before the layer's last release.
+    function bit retry_phase(int field, int groups);
       bit pending;
+      int released;
       pending = tb.inject.retry_stored() > 0 || tb.inject.retry_head();
+      released = tb.inject.groups_released();
+      if (field == RETRY_FIELD_RELEASED)
+        return released > 0 && released < groups && !pending;
+      if (field == RETRY_FIELD_SECOND) return tb.inject.bank_fed(1) >= 0;
       if (field < RETRY_FIELD_HEAD) return tb.inject.retry_stored() > 0;
       if (field < RETRY_FIELD_DRAIN) return tb.inject.retry_head();
       if (field < RETRY_FIELD_DRAIN_OUT) return pending && tb.inject.drain_level() > 0;
@@ -68,8 +80,8 @@
     endtask
 
     // log entries that the model's verdicts call for, in verdict order, without the entry of a
-    // failed drain re-check whose drain record fails its own check
-    function void retry_model_log(mnt_fault_model m, int upto, int lost_drain,
+    // failed drain re-check whose drain record fails its own check and of a refused verdict
+    function void retry_model_log(mnt_fault_model m, int upto, int lost_drain, int refused,
                                   ref bit [127:0] entries[$]);
       mnt_fault_record rec;
       bit [31:0] entry[4];
@@ -77,6 +89,7 @@
       for (int i = 0; i < m.history.size() && i < upto; i++) begin
         rec = m.history[i];
         if (rec.drain && rec.tile == lost_drain) continue;
+        if (i == refused) continue;
         if (rec.v.kind != VRD_CLEAN || rec.attempt > 0 || rec.drain) begin
           m.log_entry(rec.v, rec.tile / m.tiles, rec.tile % m.tiles, rec.attempt > 0, entry);
           entries.push_back({entry[3], entry[2], entry[1], entry[0]});
@@ -101,14 +114,16 @@
       bit [127:0] expect_log[$];
       bit [127:0] check_entry;
       bit [3:0] code;
-      int tile, pixel, lost_drain, bit_index, width, prior, verdicts_before, logged_before, at;
+      int tile, pixel, lost_drain, refused, bit_index, width, prior, verdicts_before;
+      int logged_before, at, bank;
       bit flipped, by_drain;
       string text;
       logic [127:0] old, now;
+      logic old_flag, new_flag;
       process helper;
       l = retry_layer();
       m = fault_model(l);
-      by_drain = field >= RETRY_FIELD_DRAIN;
+      by_drain = field >= RETRY_FIELD_DRAIN && field <= RETRY_FIELD_DRAIN_OUT;
       tile = by_drain ? fault_rng.below(m.tiles - 1) : fault_rng.range(1, m.tiles - 1);
       pixel = fault_rng.below(m.tile_count(tile));
       f = null;
@@ -116,8 +131,9 @@
         while (f == null) f = fault_failing(l, 0, tile, 0);
         fault_add(f);
       end
-      width = tb.inject.retry_width(field);
-      bit_index = fault_rng.below(width);
+      width = field == RETRY_FIELD_SECOND ? 1 :
+          tb.inject.retry_width(field == RETRY_FIELD_RELEASED ? RETRY_FIELD_STORED : field);
+      bit_index = field == RETRY_FIELD_RELEASED ? 0 : fault_rng.below(width);
       prior = fault_inj.retry_jobs;
       flipped = 0;
       verdicts_before = 0;
@@ -127,10 +143,19 @@
         begin
           helper = process::self();
           if (by_drain) retry_drain_fault(m, tile, pixel);
-          do @(negedge sys.clk); while (!retry_phase(field));
+          do @(negedge sys.clk); while (!retry_phase(field, m.kg));
           $assertoff(0, tb.dut.u_cmd);
           verdicts_before = m.history.size();
-          tb.inject.retry_flip(field, bit_index, old, now, width, flipped);
+          if (field == RETRY_FIELD_SECOND) begin
+            bank = tb.inject.bank_fed(1);
+            tb.inject.bank_flag_flip(bank, 1'b0, old_flag, new_flag);
+            old = 128'(old_flag);
+            now = 128'(new_flag);
+            flipped = 1;
+          end else begin
+            tb.inject.retry_flip(field == RETRY_FIELD_RELEASED ? RETRY_FIELD_STORED : field,
+                                 bit_index, old, now, width, flipped);
+          end
           text = $sformatf("%s bit %0d, %h -> %h, tile %0d failed its %s", retry_field_name(
                            field), bit_index, old, now, tile, by_drain ? "drain" : "verdict");
           mnt_report::note({"retry record upset: ", text});
@@ -150,12 +175,19 @@
       // the model's entries, with the record check's entry somewhere after the flip, because
       // verdicts taken under the abort are still logged
       lost_drain = flipped && field == RETRY_FIELD_DRAIN_OUT ? tile : -1;
-      retry_model_log(m, m.history.size(), lost_drain, model_log);
+
+      // the second attempt whose flag was flipped has its verdict refused
+      refused = -1;
+      if (flipped && field == RETRY_FIELD_SECOND)
+        for (int i = verdicts_before; i < m.history.size() && refused < 0; i++)
+          if (m.history[i].tile == tile && m.history[i].attempt > 0 && !m.history[i].drain)
+            refused = i;
+      retry_model_log(m, m.history.size(), lost_drain, refused, model_log);
       expect_log = model_log;
       if (flipped) begin
         retry_flips[field]++;
         check_entry = sched_entry(l);
-        retry_model_log(m, verdicts_before, lost_drain, expect_log);
+        retry_model_log(m, verdicts_before, lost_drain, refused, expect_log);
         logged_before = expect_log.size();
         at = -1;
         foreach (fault_log[i]) if (fault_log[i] == check_entry && at < 0) at = i;
