@@ -141,7 +141,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The pending-retry count flips from 0 to 1 after the retry's k-group has been released. The stale retry record goes out as a job, the tile is computed with the weights of the k-group now in those slots, every check passes because the checksums follow the same weights, and wrong data is written at the old tile's place.
      - serious
      - A retry job is issued only while its k-group is resident. The retry count, the pointers and the head flag of the retry records also carry parity, so the flip itself ends the layer as uncorrectable with a record-check entry.
-     - formal job ``cmd_sched`` (``retry_progress`` with the residency helpers), ``upset_retry_n8`` and ``upset_retry_n32`` (flips of the count and the head flag while a retry is pending). The flip after the k-group's release is not planted.
+     - formal job ``cmd_sched`` (``retry_progress`` with the residency helpers), ``upset_retry_n8`` and ``upset_retry_n32`` (flips of the count and the head flag while a retry is pending, and of the count from 0 to 1 after the retry's k-group is released)
    * - DR-27
      - A bit of the row checker's count of reads in flight flips. The count never returns to zero, the checker never reports idle, and the clean abort that the progress bounds start never ends.
      - serious
@@ -180,8 +180,8 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-34
      - KG = 1 and T = 13. Bit 3 of the loop nest's tile index flips after tile 4 is issued, so tile 12 comes next, every tile counts as issued and the layer ends OK with tiles 5 to 11 never written. An upset of a tile's origin writes one place twice and leaves another empty.
      - serious
-     - The loop nest is kept twice and compared in every cycle, the written counts per k-group are kept twice, and each bank's tile record carries parity from issue and is checked before the drain and when it is copied into the retry records. A mismatch ends the layer UNCORRECTABLE with a CHECKER entry, syndrome bit 5.
-     - ``upset_cmd_n8``, ``upset_cmd_n32`` (nest tile, bank origin), proof ``cmd_sched`` (``layer_ok``)
+     - The loop nest is kept twice and compared in every cycle, the written counts per k-group are kept twice, and each bank's tile record, its second-attempt and non-clean flags included, carries parity from issue and is checked at the verdict and before the drain. A mismatch ends the layer UNCORRECTABLE with a CHECKER entry, syndrome bit 5.
+     - ``upset_cmd_n8``, ``upset_cmd_n32`` (nest tile, bank origin, second-attempt and non-clean flags), ``upset_retry_n8``, ``upset_retry_n32`` (second-attempt flag of a retry), proof ``cmd_sched`` (``layer_ok``)
    * - DR-35
      - A layer of one-pixel tiles with P = 64 (a 1×1 kernel on a 1×1 output with C = 2,048). If the row checker falls one cycle behind per pass, the last reference can arrive about 42 cycles after the last accumulation and the verdict can pass 48 cycles.
      - minor

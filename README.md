@@ -97,7 +97,6 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more held a pixel-index bit of the first accumulator lane and two the accumulator's drain bank select. The checksum lane now takes its sideband from the array's check point and has a drain bank select of its own, so these faults fail the drain re-check (`fault_hold_pixel`, `fault_hold_bank`), but the figures above were measured before that change and `make faultsim` has not been run again. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
 - The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
-- The second-attempt and non-clean flags of each bank's tile record in the command processor (`bank_retry_q`, `bank_noclean_q`) are outside the record's parity. A flipped second-attempt flag can end a tile's first failure as uncorrectable, let a tile be computed a third time or change the retry bit of its log entry, and a flipped non-clean flag changes CNT_CORRECTED by one. Every attempt is still checked, so no wrong byte is written (reasoned, not tested).
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
