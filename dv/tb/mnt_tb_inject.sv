@@ -224,15 +224,20 @@ module mnt_tb_inject #(
   endtask
 
   // a stuck pixel bit of the first accumulator lane, which every data lane passes on, and a
-  // stuck drain bank select of the data lanes
+  // stuck drain bank select of the data lanes, left alone in a Verilator build because both
+  // registers have an asynchronous reset and cannot be forced there
   task automatic hold_lane_pixel(bit on);
+`ifndef VERILATOR
     if (on) force tb.dut.u_acc.g_lane[0].u_lane.pixel_s1[0] = 1'b0;
     else release tb.dut.u_acc.g_lane[0].u_lane.pixel_s1[0];
+`endif
   endtask
 
   task automatic hold_drain_bank(bit on);
+`ifndef VERILATOR
     if (on) force tb.dut.u_acc.rd_bank_q = 1'b0;
     else release tb.dut.u_acc.rd_bank_q;
+`endif
   endtask
 
   // The feeder's pass flags on their way to the array. The walk's output stage alone changes one
