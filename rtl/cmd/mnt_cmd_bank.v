@@ -307,7 +307,8 @@ module mnt_cmd_bank (
   wire table_bad = !(&state_good) || (drain_wait_q && !kept[drain_wait_bank_q]) ||
       (cmd_out_drain_valid_o && !kept[cmd_out_drain_bank_o]) ||
       (drain_wait_q && !drain_record_good) || (run_i && retry_check);
-  wire check = (vrd_reject || table_bad || check_fault_i) && !abort_i && !check_seen_q;
+  // between layers the table is not checked, because the next layer start rewrites it
+  wire check = (((vrd_reject || table_bad) && run_i) || check_fault_i) && !abort_i && !check_seen_q;
 
   mnt_cmd_retry #(
       .N(N)
