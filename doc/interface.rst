@@ -238,7 +238,7 @@ A cause of the clean abort is acted on in the cycle given below.
 * A second failing verdict of a tile is acted on in the cycle after the verdict is taken.
 * A failed check of the command processor's own records is acted on in the first cycle in which the failing record is checked (for a refused verdict, the cycle after it is taken).
 
-The first cause that is acted on gives the layer its code. Of causes acted on in the same cycle, a second failure, a passed bound or a record check comes first, then a bus error, then CTRL.ABORT. From the next cycle the layer is ending through the clean abort, and a later cause changes neither the code nor ``fault_o``, registers no bus error, and appends no record-check entry, because the records are not checked while the layer aborts. A layer never ends before an error response that it has received is acted on, so an error response that is the last response of a layer whose tiles are all written ends that layer with the error's code. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
+The first cause that is acted on gives the layer its code. Of causes acted on in the same cycle, a second failure, a passed bound or a record check comes first, then a bus error, then CTRL.ABORT. From the next cycle the layer is ending through the clean abort, and a later cause changes neither the code nor ``fault_o``, registers no bus error, and appends no record-check entry, because the records are not checked while the layer aborts. No record of the command processor is checked between layers either, because the next layer start writes them again. A layer never ends before an error response that it has received is acted on, so an error response that is the last response of a layer whose tiles are all written ends that layer with the error's code. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
 
 Layer descriptor
 ----------------

@@ -112,12 +112,41 @@
       hang_next();
     endtask
 
+    // a bank state flipped between layers is not checked, and the next layer writes it again
+    task meet_idle_flip();
+      mnt_layer l;
+      logic [1:0] old_state, new_state;
+      bit [31:0] uncorr_before;
+      bit [3:0] code;
+      rd(REG_CNT_UNCORR, uncorr_before);
+      $assertoff(0, tb.dut.u_cmd);
+      tb.inject.bank_state_flip(0, 0, old_state, new_state);
+      repeat (64) @(posedge sys.clk);
+      expect_reg(REG_LOG_STATUS, 0, "bank state flipped between layers: LOG_STATUS");
+      expect_reg(REG_CNT_UNCORR, uncorr_before, "bank state flipped between layers: CNT_UNCORR");
+      mnt_report::check(probe.fault === 1'b0, $sformatf(
+                        "bank state flipped between layers: fault_o %b", probe.fault));
+      fork
+        begin
+          @(posedge sys.clk iff probe.layer_start === 1'b1);
+          @(posedge sys.clk);
+          $asserton(0, tb.dut.u_cmd);
+        end
+      join_none
+      l = fault_make(n + 1, n + 2, 3, 1, 1, 6, 6);
+      fault_run(l, code);
+      mnt_report::check(code == CODE_OK, $sformatf(
+                        "the layer after a bank state flipped between layers ended %s",
+                        code_name(code)));
+    endtask
+
     task test_meet_bus_check();
       int offsets[4] = '{1, 2, 3, 6};
       hang_start();
       meet_start();
       set_irq_enable(4'hf);
       foreach (offsets[i]) meet_check_layer(offsets[i]);
+      meet_idle_flip();
       end_checks();
     endtask
 
