@@ -329,7 +329,7 @@ The verdict is presented only in a cycle in which ``cmd_acc_vrd_ready`` is high,
 
 Under ``cmd_abort`` the verdict logic, the correction and the row read are cleared at once. The records of the tiles in the banks are dropped as soon as no array value is in any lane and no end record is arriving, so the accumulator is idle no later than N + 9 cycles after the last value or end record from the array, whatever its records hold.
 
-The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``. The checksum word is selected by a bank register of its own (``rd_check_bank_q``), which is reset, unlike the data lanes' select, so that synthesis keeps the two apart. A fault in either select returns words of two banks, which fail the drain re-check. Storing the checksum word inverted in bank 1 and undoing that in the re-check would also catch a wrong bank from the output stage, but it adds an inversion to the checksum lane's read-modify-write, its correction and the re-check, and the separate select is the smaller change for the faults of the accumulator.
+The output stage reads a bank by presenting ``out_acc_rd_en`` with the bank and pixel in cycle T, and all N + 1 lanes of that pixel are on ``acc_out_rd_data`` in cycle T + ``ACC_RD_LAT``. The checksum word is selected by a bank register of its own (``rd_check_bank_q``). Synthesis is told to keep equal registers apart, because this register and others of the check logic hold the same value as a register of the datapath by design and would otherwise be merged into one. A fault in either select returns words of two banks, which fail the drain re-check. Storing the checksum word inverted in bank 1 and undoing that in the re-check would also catch a wrong bank from the output stage, but it adds an inversion to the checksum lane's read-modify-write, its correction and the re-check, and the separate select is the smaller change for the faults of the accumulator.
 
 Drain
 ~~~~~

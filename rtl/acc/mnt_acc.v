@@ -475,14 +475,16 @@ module mnt_acc #(
     end
   end
 
-  always @(posedge clk_i) begin
-    if (out_acc_rd_en_i) begin
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= 1'b0;
+    end else if (out_acc_rd_en_i) begin
       rd_bank_q <= out_acc_rd_bank_i;
     end
   end
 
   // The checksum word has a bank select of its own, so a wrong select returns words of two banks
-  // and fails the drain re-check. The reset keeps synthesis from merging it with rd_bank_q.
+  // and fails the drain re-check.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_check_bank_q <= 1'b0;
