@@ -24,6 +24,8 @@ foreach line [split [read [open rtl/mnt_top.f]] "\n"] {
 read_rtl -top $top -include rtl/include -parameter N=$size -blackbox mnt_ram_1r1w {*}$files
 set_keep_hierarchy -all
 set_register_policy keep
+# equal registers stay apart, because the check logic relies on copies of its own
+set_keep_registers
 set_design_rules -same_polarity
 set_thread_count 4
 read_sdc syn/mnt_top.sdc

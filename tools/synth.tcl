@@ -26,6 +26,8 @@ foreach line [split [read [open rtl/mnt_top.f]] "\n"] {
 read_rtl -top mnt_top -include rtl/include -define MNT_MACROS=1 -parameter N=$size {*}$files
 set_keep_hierarchy -all
 set_register_policy keep
+# equal registers stay apart, because the check logic relies on copies of its own
+set_keep_registers
 set_design_rules -same_polarity
 set_thread_count 8
 read_sdc syn/mnt_top.sdc

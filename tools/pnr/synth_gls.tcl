@@ -28,6 +28,8 @@ read_rtl -top mnt_top -include rtl/include -define MNT_MACROS=1 -parameter N=$si
 # the units keep the ports of the text, which the testbench probes
 set_keep_hierarchy -ports mnt_cmd mnt_dma mnt_act mnt_wgt mnt_array mnt_rck mnt_acc mnt_out
 set_design_rules -same_polarity
+# equal registers stay apart, because the check logic relies on copies of its own
+set_keep_registers
 set_thread_count 4
 read_sdc syn/mnt_top.sdc
 

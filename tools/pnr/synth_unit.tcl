@@ -30,6 +30,8 @@ foreach line [split [read $list] "\n"] {
 close $list
 read_rtl -top $unit -include rtl/include -define MNT_MACROS=1 {*}$parameters {*}$files
 set_design_rules -same_polarity
+# equal registers stay apart, because the check logic relies on copies of its own
+set_keep_registers
 set_thread_count 4
 
 # the reset net is buffered only after placement, so synthesis times data paths alone
