@@ -284,6 +284,7 @@ module mnt_cmd (
   wire [1:0] tile_pass;
   wire stall_pass;
   wire check_fault;
+  wire cfg_fault;
 
   // error log
   wire log_push;
@@ -424,7 +425,8 @@ module mnt_cmd (
       .tiles_last_o        (tiles_last),
       .last_pixels_o       (last_pixels),
       .step_rows_o         (step_rows),
-      .step_cols_o         (step_cols)
+      .step_cols_o         (step_cols),
+      .cfg_fault_o         (cfg_fault)
   );
 
   mnt_cmd_sched #(
@@ -515,7 +517,7 @@ module mnt_cmd (
       .tile_older_i               (tile_older),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
-      .check_fault_i              (check_fault),
+      .check_fault_i              (check_fault || cfg_fault),
       .bank_free_o                (bank_free),
       .bank_feed_o                (cmd_arr_bank_feed_o),
       .retry_valid_o              (retry_valid),

@@ -45,7 +45,8 @@ module mnt_cmd_desc (
     tiles_last_o,
     last_pixels_o,
     step_rows_o,
-    step_cols_o
+    step_cols_o,
+    cfg_fault_o
 );
 
   parameter integer N = 32;
@@ -138,6 +139,7 @@ module mnt_cmd_desc (
   output reg [PIX_CNT_W-1:0] last_pixels_o;
   output reg [QUO_W-1:0] step_rows_o;
   output reg [DIM_W-1:0] step_cols_o;
+  output wire cfg_fault_o;
 
   integer i;
 
@@ -346,6 +348,9 @@ module mnt_cmd_desc (
     end
   end
 
+  wire slot_split = passes_s2 <= P_SPLIT;
+  wire [TILE_IDX_W-1:0] tiles_last = tiles_s2[TILE_IDX_W-1:0] - 1'b1;
+
   // layer configuration, stable from the start pulse to the next one
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,8 +411,8 @@ module mnt_cmd_desc (
         cmd_cfg_out_base_o <= word_q[DW_OUT_BASE];
         cmd_cfg_out_plane_o <= word_q[DW_OUT_PLANE];
         cmd_cfg_out_row_o <= word_q[DW_OUT_ROW];
-        slot_split_o <= passes_s2 <= P_SPLIT;
-        tiles_last_o <= tiles_s2[TILE_IDX_W-1:0] - 1'b1;
+        slot_split_o <= slot_split;
+        tiles_last_o <= tiles_last;
         last_pixels_o <= last_pixels_s2;
         step_rows_o <= div_quo_q;
         step_cols_o <= div_rem_q;
@@ -415,6 +420,75 @@ module mnt_cmd_desc (
     end
   end
 
+  // configuration parity, one bit per group, written with the fields
+  localparam integer CFG_GROUPS = 12;
+
+  wire [CFG_GROUPS-1:0] cfg_parity_next = {
+    ^{f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw},
+    ^{f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]},
+    ^{f_h_in, f_w_in, f_h_out, f_w_out},
+    ^{slot_split, tiles_last, last_pixels_s2, div_quo_q, div_rem_q},
+    ^word_q[DW_IN_BASE],
+    ^word_q[DW_IN_PLANE],
+    ^word_q[DW_IN_ROW],
+    ^word_q[DW_WGT_BASE],
+    ^word_q[DW_PARAM_BASE],
+    ^word_q[DW_OUT_BASE],
+    ^word_q[DW_OUT_PLANE],
+    ^word_q[DW_OUT_ROW]
+  };
+
+  wire [CFG_GROUPS-1:0] cfg_parity_now = {
+    ^{
+      cmd_cfg_layer_o,
+      cmd_cfg_r_o,
+      cmd_cfg_stride2_o,
+      cmd_cfg_pad_top_o,
+      cmd_cfg_pad_left_o,
+      cmd_cfg_relu_o,
+      cmd_cfg_raw_o
+    },
+    ^{cmd_cfg_c_o, cmd_cfg_k_o, cmd_cfg_cg_o, cmd_cfg_kg_o, cmd_cfg_passes_o},
+    ^{cmd_cfg_h_in_o, cmd_cfg_w_in_o, cmd_cfg_h_out_o, cmd_cfg_w_out_o},
+    ^{slot_split_o, tiles_last_o, last_pixels_o, step_rows_o, step_cols_o},
+    ^cmd_cfg_in_base_o,
+    ^cmd_cfg_in_plane_o,
+    ^cmd_cfg_in_row_o,
+    ^cmd_cfg_wgt_base_o,
+    ^cmd_cfg_param_base_o,
+    ^cmd_cfg_out_base_o,
+    ^cmd_cfg_out_plane_o,
+    ^cmd_cfg_out_row_o
+  };
+
+  reg [CFG_GROUPS-1:0] cfg_parity_q;
+  reg cfg_live_q;
+  reg cfg_fault_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_parity_q <= {CFG_GROUPS{1'b0}};
+    end else if (go) begin
+      cfg_parity_q <= cfg_parity_next;
+    end
+  end
+
+  // checked in every cycle from the start pulse to the end of the layer
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_live_q  <= 1'b0;
+      cfg_fault_q <= 1'b0;
+    end else begin
+      if (end_i) begin
+        cfg_live_q <= 1'b0;
+      end else if (go) begin
+        cfg_live_q <= 1'b1;
+      end
+      cfg_fault_q <= cfg_live_q && !end_i && (cfg_parity_now != cfg_parity_q);
+    end
+  end
+
+  assign cfg_fault_o = cfg_fault_q;
   assign cmd_dma_rd_valid_o = req_valid_q;
   assign cmd_dma_rd_addr_o = {addr_q, 6'b0};
   assign cmd_dma_rd_len_o = DESC_LEN;

@@ -48,7 +48,7 @@ module mnt_wgt_poschk #(
   reg mul_q;
   reg [OFFSET_W-1:0] offset_q;
   reg [ADDR_W-1:0] start_addr_q;
-  reg [ADDR_W-1:0] end_addr_q;
+  reg [ADDR_W:0] end_addr_q;
   reg fault_q;
 
   // own copy of the k-group and its offset, so that an upset of the loader's copy moves the
@@ -70,7 +70,8 @@ module mnt_wgt_poschk #(
     end
   end
 
-  // one past the last slot and one past the last byte of the load, from the command
+  // one past the last slot and one past the last byte of the load, from the command. The end
+  // address is one bit wider because a weight blob may end exactly at 2^32.
   wire [SLOT_END_W-1:0] end_offset = {1'b0, offset_q} + {{(SLOT_END_W - PASS_W) {1'b0}}, passes_i};
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -78,7 +79,7 @@ module mnt_wgt_poschk #(
       first_slot_q <= {SLOT_W{1'b0}};
       end_slot_q   <= {SLOT_W{1'b0}};
       start_addr_q <= {ADDR_W{1'b0}};
-      end_addr_q   <= {ADDR_W{1'b0}};
+      end_addr_q   <= {(ADDR_W + 1) {1'b0}};
     end else begin
       if (start_i) begin
         first_slot_q <= first_slot_i;
@@ -87,15 +88,15 @@ module mnt_wgt_poschk #(
       if (addr_load_i) begin
         start_addr_q <= base_i + {{(ADDR_W - OFFSET_W - 2 * LOG_N) {1'b0}}, offset_q,
                                   {(2 * LOG_N) {1'b0}}};
-        end_addr_q <= base_i + {{(ADDR_W - SLOT_END_W - 2 * LOG_N) {1'b0}}, end_offset,
-                                {(2 * LOG_N) {1'b0}}};
+        end_addr_q <= {1'b0, base_i} + {{(ADDR_W + 1 - SLOT_END_W - 2 * LOG_N) {1'b0}}, end_offset,
+                                         {(2 * LOG_N) {1'b0}}};
       end
     end
   end
 
   // a request is offered only inside the load's own part of the weight blob, on a beat and with
   // its last beat before the end address, so an upset address or count never reads other memory
-  wire req_in_range = (req_addr_i >= start_addr_q) && (req_addr_i < end_addr_q) &&
+  wire req_in_range = (req_addr_i >= start_addr_q) && ({1'b0, req_addr_i} < end_addr_q) &&
       (req_addr_i[BEAT_SHIFT-1:0] == {BEAT_SHIFT{1'b0}});
 
   // the low bits suffice, because a load is shorter than 2^BEATS_W beats and the difference is
@@ -111,8 +112,9 @@ module mnt_wgt_poschk #(
       {{(SLOT_W - 1) {1'b0}}, (commit_row_i != {LOG_N{1'b0}})};
 
   // the request end is compared in every cycle of the run state, so that a count flipped to zero,
-  // which stops the requests, is caught too
-  wire req_bad = (req_run_i && (req_end != end_addr_q)) || (req_want_i && !req_ok_o);
+  // which stops the requests, is caught too. It is compared in 32 bits, because the address after
+  // the last request of a blob that ends at 2^32 reads 0.
+  wire req_bad = (req_run_i && (req_end != end_addr_q[ADDR_W-1:0])) || (req_want_i && !req_ok_o);
   wire commit_bad = commit_i && ((row_end != {LOG_N{1'b0}}) || (slot_end != end_slot_q));
 
   // a commit outside the load's own slots would overwrite weights that a running tile reads, so
