@@ -129,7 +129,11 @@ module mnt_cmd (
   output wire irq_o;
   output wire fault_o;
 
+  // the log takes the layer from the same register as LAYER_STATUS, and this copy is read only
+  // by the parity check and the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [DCFG_LAYER_W-1:0] cfg_layer;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [2:0] cmd_cfg_r_o;
   output wire cmd_cfg_stride2_o;
   output wire [DCFG_PAD_W-1:0] cmd_cfg_pad_top_o;
@@ -489,7 +493,7 @@ module mnt_cmd (
       .abort_i                    (cmd_abort_o),
       .end_i                      (layer_end),
       .run_i                      (sched_run),
-      .cfg_layer_i                (cfg_layer),
+      .cfg_layer_i                (layer_id),
       .issue_i                    (issue),
       .issue_bank_i               (issue_bank),
       .issue_retry_i              (issue_retry),

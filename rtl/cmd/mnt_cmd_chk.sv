@@ -77,6 +77,7 @@ module mnt_cmd_chk #(
     input logic        retry_push,
     input logic [ 3:0] retry_stored,
     input logic        retry_check,
+    input logic        cfg_fault,
     input logic        log_pop,
     input logic        layer_end,
     input logic        reject
@@ -460,6 +461,8 @@ module mnt_cmd_chk #(
   assert property (retry_push |-> retry_stored < 8);
   a_retry_records_good :
   assert property (running_q |-> !retry_check);
+  a_cfg_parity_good :
+  assert property (running_q |-> !cfg_fault);
 
   // fault output
   a_fault_sticky :
@@ -591,6 +594,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .retry_push(u_bank.retry_push),
     .retry_stored(u_bank.u_retry.retry_stored_q),
     .retry_check(u_bank.retry_check),
+    .cfg_fault(cfg_fault),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)

@@ -421,9 +421,10 @@ module mnt_cmd_desc (
   end
 
   // configuration parity, one bit per group, written with the fields
-  localparam integer CFG_GROUPS = 12;
+  localparam integer CFG_GROUPS = 13;
 
   wire [CFG_GROUPS-1:0] cfg_parity_next = {
+    ^f_layer,
     ^{f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw},
     ^{f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]},
     ^{f_h_in, f_w_in, f_h_out, f_w_out},
@@ -439,6 +440,7 @@ module mnt_cmd_desc (
   };
 
   wire [CFG_GROUPS-1:0] cfg_parity_now = {
+    ^layer_id_q,
     ^{
       cmd_cfg_layer_o,
       cmd_cfg_r_o,
