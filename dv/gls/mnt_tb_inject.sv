@@ -233,4 +233,23 @@ module mnt_tb_inject #(
     ok   = 1'b0;
   endtask
 
+  function automatic int cfg_width(int field);
+    $error("gate level: no layer configuration to read");
+    return 0;
+  endfunction
+
+  function automatic bit cfg_live();
+    $error("gate level: no layer configuration to read");
+    return 1'b0;
+  endfunction
+
+  task automatic cfg_flip(int field, int bit_index, output logic [63:0] old,
+                          output logic [63:0] now, output int bits, output bit ok);
+    $error("gate level: no layer configuration to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
 endmodule

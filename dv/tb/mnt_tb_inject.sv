@@ -767,4 +767,117 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RETRY
+
+  // The validated layer configuration in the descriptor unit, numbered in port order, then its
+  // parity and the layer number that LAYER_STATUS and the error log report. Every field has an asynchronous reset, so a build of the
+  // simulator that refuses such writes flips nothing.
+  localparam int CFG_FIELDS = 31;
+
+`ifdef VERILATOR
+  `define MNT_CFG(target) \
+    begin \
+      bits = $bits(target); \
+    end
+`else
+  `define MNT_CFG(target) \
+    begin \
+      bits = $bits(target); \
+      if (bit_index >= 0 && bit_index < bits) begin \
+        wide = 64'(target); \
+        old = wide; \
+        wide[bit_index] = ~wide[bit_index]; \
+        target = wide[$bits(target)-1:0]; \
+        now = wide; \
+        ok = 1'b1; \
+      end \
+    end
+`endif
+
+  function automatic int cfg_width(int field);
+    case (field)
+      0: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_layer_o);
+      1: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_r_o);
+      2: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_stride2_o);
+      3: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_pad_top_o);
+      4: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_pad_left_o);
+      5: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_relu_o);
+      6: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_raw_o);
+      7: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_c_o);
+      8: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_k_o);
+      9: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_cg_o);
+      10: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_kg_o);
+      11: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_passes_o);
+      12: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_h_in_o);
+      13: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_w_in_o);
+      14: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_h_out_o);
+      15: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_w_out_o);
+      16: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_in_base_o);
+      17: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_in_plane_o);
+      18: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_in_row_o);
+      19: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_wgt_base_o);
+      20: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_param_base_o);
+      21: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_out_base_o);
+      22: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_out_plane_o);
+      23: return $bits(tb.dut.u_cmd.u_desc.cmd_cfg_out_row_o);
+      24: return $bits(tb.dut.u_cmd.u_desc.slot_split_o);
+      25: return $bits(tb.dut.u_cmd.u_desc.tiles_last_o);
+      26: return $bits(tb.dut.u_cmd.u_desc.last_pixels_o);
+      27: return $bits(tb.dut.u_cmd.u_desc.step_rows_o);
+      28: return $bits(tb.dut.u_cmd.u_desc.step_cols_o);
+      29: return $bits(tb.dut.u_cmd.u_desc.cfg_parity_q);
+      30: return $bits(tb.dut.u_cmd.u_desc.layer_id_q);
+      default: return 0;
+    endcase
+  endfunction
+
+  // the layer's configuration is live from its start pulse to its end
+  function automatic bit cfg_live();
+    return tb.dut.u_cmd.u_desc.cfg_live_q;
+  endfunction
+
+  // one bit flip, deposited, of a configuration field
+  task automatic cfg_flip(int field, int bit_index, output logic [63:0] old,
+                          output logic [63:0] now, output int bits, output bit ok);
+    logic [63:0] wide;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    bits = 0;
+    case (field)
+      0: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_layer_o)
+      1: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_r_o)
+      2: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_stride2_o)
+      3: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_pad_top_o)
+      4: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_pad_left_o)
+      5: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_relu_o)
+      6: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_raw_o)
+      7: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_c_o)
+      8: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_k_o)
+      9: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_cg_o)
+      10: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_kg_o)
+      11: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_passes_o)
+      12: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_h_in_o)
+      13: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_w_in_o)
+      14: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_h_out_o)
+      15: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_w_out_o)
+      16: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_in_base_o)
+      17: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_in_plane_o)
+      18: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_in_row_o)
+      19: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_wgt_base_o)
+      20: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_param_base_o)
+      21: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_out_base_o)
+      22: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_out_plane_o)
+      23: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_out_row_o)
+      24: `MNT_CFG(tb.dut.u_cmd.u_desc.slot_split_o)
+      25: `MNT_CFG(tb.dut.u_cmd.u_desc.tiles_last_o)
+      26: `MNT_CFG(tb.dut.u_cmd.u_desc.last_pixels_o)
+      27: `MNT_CFG(tb.dut.u_cmd.u_desc.step_rows_o)
+      28: `MNT_CFG(tb.dut.u_cmd.u_desc.step_cols_o)
+      29: `MNT_CFG(tb.dut.u_cmd.u_desc.cfg_parity_q)
+      30: `MNT_CFG(tb.dut.u_cmd.u_desc.layer_id_q)
+      default: ;
+    endcase
+  endtask
+
+  `undef MNT_CFG
 endmodule
