@@ -205,6 +205,7 @@ The command processor also checks its own records in every cycle, and each of th
 * A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
 * The tile record of each bank (k-group, tile index, origin and pixel count) carries a parity bit from the issue of its job. It is checked before the drain is issued and when a failed tile is copied into the retry records, so an upset of a recorded origin or index never places a tile elsewhere.
 * Every entry of the drain records and of the retry records in ``mnt_cmd_retry`` is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
+* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end.
 * The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
 
 Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
@@ -225,7 +226,7 @@ Weight and parameter loads
 
 ``cmd_wgt_load`` (k-group g, first slot s) makes the weight loader fetch the P slots of k-group g from ``WGT_BASE + g · P · N²`` into slots s to s + P − 1 modulo 64, build both filter copies, and pulse ``wgt_cmd_load_done``. With P ≤ 32 k-group g uses first slot 32 · (g mod 2), so the next k-group loads while the current one runs. With P > 32 every k-group uses first slot 0 and loads only after the previous one is released. ``cmd_out_param`` (k-group g) makes the output stage fetch the 9 parameter beats of k-group g into buffer g mod 2 and pulse ``out_cmd_param_done``. No parameters are loaded for a raw INT32 layer. A k-group is resident when both have completed.
 
-The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` keeps its own copy of the command's first slot and k-group and computes the load's end address with its own multiplier. In every cycle of a load's run state it compares the request address, plus the bytes still to be requested, with that end address, and it compares every commit position, plus the beats still to be committed, with the end slot. A request is offered to the DMA only while its address is beat-aligned and lies in the load's own part of the weight blob, from its own start address up to the end address, and while its length fits between the address and the end address. An upset of the request address, the request count, the k-group or the offset therefore never reads other memory. A request held back this way counts as a disagreement, and so does a count flipped to zero, which stops the requests of the load. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags), and it checks that the landing half selected for the first builder stage is that of the beat before the feed pointer.
+The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` keeps its own copy of the command's first slot and k-group and computes the load's end address with its own multiplier. In every cycle of a load's run state it compares the request address, plus the bytes still to be requested, with that end address, and it compares every commit position, plus the beats still to be committed, with the end slot. The end address is held in 33 bits, so a weight blob that ends exactly at 2^32 is bounded like any other, and the request end is compared with its lower 32 bits. A request is offered to the DMA only while its address is beat-aligned and lies in the load's own part of the weight blob, from its own start address up to the end address, and while its length fits between the address and the end address. An upset of the request address, the request count, the k-group or the offset therefore never reads other memory. A request held back this way counts as a disagreement, and so does a count flipped to zero, which stops the requests of the load. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags), and it checks that the landing half selected for the first builder stage is that of the beat before the feed pointer.
 
 A commit whose slot register lies outside the load's own slots (s to s + P − 1 modulo 64) writes neither the weight store nor the filter store. The compare is made on the register that addresses the stores, in the cycle of the write, so a misplaced commit never changes a slot that a running tile reads. Any disagreement of the position check, a blocked commit included, pulses ``wgt_acc_fault`` for both banks, one bank in the cycle after the disagreement and the other one cycle later, so the tiles in flight end with the verdict CHECKER and are retried. The disagreement also keeps the load from reporting done. A load that has ended without its done holds ``wgt_cmd_load_ready`` low until the layer aborts, because the command processor would otherwise take the next load's done as that of the failed load. The k-group therefore never becomes resident, and the layer ends as UNCORRECTABLE, on a second CHECKER verdict while the disagreement lasts or otherwise through the stall bound. The load state leaves idle only while a command is open, rows are committed only in the run state, and ``wgt_cmd_load_done`` is given only for an open command from the idle state.
 

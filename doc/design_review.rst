@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, and DR-39 and DR-40 from a reading of the fault campaign and of the write path.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, and DR-41 from a review of the manuals.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +212,8 @@ The architecture was reviewed before design work by readers who had only the req
      - minor
      - One buffer is kept, in the output stage. A request goes to the DMA only when all its beats are buffered and have passed the drain re-check, and the DMA pulls each beat as it sends it, so WVALID still never waits on the engine.
      - ``dma_n8``, ``dma_n32``, the proofs ``dma_wr`` and ``dma_wr_order`` (bounded to 9 cycles), and every top-level test that writes
+   * - DR-41
+     - The validated layer configuration sat in plain registers from validation to the end of the layer. With N = 32, a 3×3 kernel and C = K = 64 (P = 18, two k-groups), bit 14 of WGT_BASE flips while k-group 0 runs. K-group 1 is fetched from the wrong address, the weight position check forms its range from the same WGT_BASE, the filter builders sum the wrong bytes consistently, every syndrome is zero, and every tile of k-group 1 is written CLEAN with wrong weights. Any other field does the same. In the same reading, a weight blob that ends exactly at 2^32 gave the last k-group an end address of 0 in 32 bits, so the position check held back every request of that load.
+     - serious
+     - Every configuration field is written with a parity bit for its group (12 bits in all), and the layer number that LAYER_STATUS and the error log report has one more. They are checked one cycle behind in every cycle while the layer runs. A failure is a record check of the command processor and ends the layer UNCORRECTABLE with ``fault_o`` and one CHECKER entry with syndrome bit 5. The position check holds the end address in 33 bits.
+     - ``upset_cfg_n8``, ``upset_cfg_n32`` (one bit of each of the 29 configuration fields, of the parity and of the reported layer number flipped in its own layer while a tile of k-group 0 is fed). No test runs a weight blob that ends at 2^32

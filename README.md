@@ -40,7 +40,7 @@ Manteo-NPU is a safety-checked INT8 convolution engine. An N × N weight-station
 - INT8 output with per-channel bias, INT32 multiplier, round-half-up shift, ReLU and saturation, or raw INT32 partial sums.
 - Row and column syndromes in two compared copies, single-error correction in place, one retry, and an uncorrectable layer that raises `fault_o` with nothing written silently.
 - Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, a per-pass total of the activations leaving the array, the sideband and pass tag of every value, and a re-check of the column identity of every pixel as it is written.
-- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records.
+- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records and on the layer configuration.
 - Two progress bounds (a tile's verdict within 1,024 cycles of its last pixel, no more than 4,096 quiet cycles in a layer) that end a hung layer as uncorrectable with a TIMEOUT log entry, and a clean abort that ends whatever a unit's control state holds.
 - An error log of 16 entries (layer, tile, channel, pixel, syndrome, kind) and counters of corrected tiles, retries and uncorrectable layers.
 - One parameterized source for the product (N = 32) and the reduced build (N = 8).
@@ -101,6 +101,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - The second-attempt and non-clean flags of each bank's tile record in the command processor (`bank_retry_q`, `bank_noclean_q`) are outside the record's parity. A flipped second-attempt flag can end a tile's first failure as uncorrectable, let a tile be computed a third time or change the retry bit of its log entry, and a flipped non-clean flag changes CNT_CORRECTED by one. Every attempt is still checked, so no wrong byte is written (reasoned, not tested).
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
+- A flipped bit of the layer number that LAYER_STATUS and the error log report (`layer_id_q`) is caught by the configuration parity and ends the layer UNCORRECTABLE, but LAYER_STATUS and the record check's log entry then name the flipped number (`upset_cfg_layer_n8`, known). No output byte is affected.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
 - The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and several blocks meet hold at BC by 4 to 10 ps.
 - Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
