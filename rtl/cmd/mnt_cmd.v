@@ -129,7 +129,11 @@ module mnt_cmd (
   output wire irq_o;
   output wire fault_o;
 
+  // the log takes the layer from the same register as LAYER_STATUS, and this copy is read only
+  // by the parity check and the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [DCFG_LAYER_W-1:0] cfg_layer;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [2:0] cmd_cfg_r_o;
   output wire cmd_cfg_stride2_o;
   output wire [DCFG_PAD_W-1:0] cmd_cfg_pad_top_o;
@@ -284,6 +288,7 @@ module mnt_cmd (
   wire [1:0] tile_pass;
   wire stall_pass;
   wire check_fault;
+  wire cfg_fault;
 
   // error log
   wire log_push;
@@ -424,7 +429,8 @@ module mnt_cmd (
       .tiles_last_o        (tiles_last),
       .last_pixels_o       (last_pixels),
       .step_rows_o         (step_rows),
-      .step_cols_o         (step_cols)
+      .step_cols_o         (step_cols),
+      .cfg_fault_o         (cfg_fault)
   );
 
   mnt_cmd_sched #(
@@ -487,7 +493,7 @@ module mnt_cmd (
       .abort_i                    (cmd_abort_o),
       .end_i                      (layer_end),
       .run_i                      (sched_run),
-      .cfg_layer_i                (cfg_layer),
+      .cfg_layer_i                (layer_id),
       .issue_i                    (issue),
       .issue_bank_i               (issue_bank),
       .issue_retry_i              (issue_retry),
@@ -515,7 +521,7 @@ module mnt_cmd (
       .tile_older_i               (tile_older),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
-      .check_fault_i              (check_fault),
+      .check_fault_i              (check_fault || cfg_fault),
       .bank_free_o                (bank_free),
       .bank_feed_o                (cmd_arr_bank_feed_o),
       .retry_valid_o              (retry_valid),

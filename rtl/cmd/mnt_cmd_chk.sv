@@ -79,6 +79,7 @@ module mnt_cmd_chk #(
     input logic        retry_check,
     input logic [ 1:0] bank_record_good,
     input logic [ 1:0] bank_retry,
+    input logic        cfg_fault,
     input logic        log_pop,
     input logic        layer_end,
     input logic        reject
@@ -468,6 +469,8 @@ module mnt_cmd_chk #(
   a_bank_record_1 :
   assert property (running_q && bank_owner[1] != FREE |->
       bank_record_good[1] && bank_retry[1] == bank_second[1]);
+  a_cfg_parity_good :
+  assert property (running_q |-> !cfg_fault);
 
   // fault output
   a_fault_sticky :
@@ -601,6 +604,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .retry_check(u_bank.retry_check),
     .bank_record_good(u_bank.record_good),
     .bank_retry(u_bank.bank_retry_q),
+    .cfg_fault(cfg_fault),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)
