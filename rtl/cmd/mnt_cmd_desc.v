@@ -496,6 +496,10 @@ module mnt_cmd_desc (
   assign cmd_dma_rd_len_o = DESC_LEN;
   assign fetch_o = fetch_q;
   assign reject_o = check_done && !abort_i && !desc_ok;
-  assign layer_id_o = layer_id_q;
+  // a layer number that fails its parity during the layer is taken from the configuration copy,
+  // so the entry of the record check still names the layer
+  wire layer_id_good = !cfg_live_q || ((^layer_id_q) == cfg_parity_q[CFG_GROUPS-1]);
+
+  assign layer_id_o = layer_id_good ? layer_id_q : cmd_cfg_layer_o;
 
 endmodule
