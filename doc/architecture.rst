@@ -205,7 +205,7 @@ The command processor also checks its own records in every cycle, and each of th
 * A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
 * The tile record of each bank (k-group, tile index, origin, pixel count, and the second-attempt and non-clean flags) carries a parity bit. The bit is set at the issue of the job and updated when a kept verdict sets the non-clean flag. The record is checked at the verdict and in every cycle in which the kept verdict waits for the drain register, and a verdict whose record fails is refused. An upset of a recorded origin or index therefore never places a tile elsewhere, and a flipped flag can neither change a retry bit or CNT_CORRECTED nor give a tile a third attempt.
 * Every entry of the drain records and of the retry records in ``mnt_cmd_retry`` is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
-* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end.
+* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end. A layer number that fails its parity is replaced by the configuration's copy of it, so LAYER_STATUS and the record check's entry still name the layer.
 * The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
 
 Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
