@@ -284,6 +284,8 @@ module mnt_cmd (
   wire [1:0] tile_pass;
   wire stall_pass;
   wire check_fault;
+  // a dma request that failed its parity ends the layer as a record check
+  wire dma_check = dma_cmd_err_valid_i && (dma_cmd_err_code_i == CODE_REQ_CHECK);
 
   // error log
   wire log_push;
@@ -515,7 +517,7 @@ module mnt_cmd (
       .tile_older_i               (tile_older),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
-      .check_fault_i              (check_fault),
+      .check_fault_i              (check_fault || dma_check),
       .bank_free_o                (bank_free),
       .bank_feed_o                (cmd_arr_bank_feed_o),
       .retry_valid_o              (retry_valid),

@@ -98,11 +98,14 @@ module mnt_dma #(
   wire rd_err_decerr;
   wire [1:0] rd_err_client;
   wire [ADDR_W-1:0] rd_err_addr;
+  wire rd_check_fail;
+  wire [1:0] rd_check_client;
   wire rd_idle;
   wire wr_err_valid;
   wire wr_err_first;
   wire wr_err_decerr;
   wire [ADDR_W-1:0] wr_err_addr;
+  wire wr_check_fail;
   wire wr_idle;
 
   // read clients by CLIENT_* index
@@ -130,35 +133,37 @@ module mnt_dma #(
   mnt_dma_rd #(
       .N(N)
   ) u_rd (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .abort_i      (cmd_abort_i),
-      .req_valid_i  (rd_req_valid),
-      .req_ready_o  (rd_req_ready),
-      .req_addr_i   (rd_req_addr),
-      .req_len_i    (rd_req_len),
-      .axi_arid_o   (axi_arid_o),
-      .axi_araddr_o (axi_araddr_o),
-      .axi_arlen_o  (axi_arlen_o),
-      .axi_arsize_o (axi_arsize_o),
-      .axi_arburst_o(axi_arburst_o),
-      .axi_arvalid_o(axi_arvalid_o),
-      .axi_arready_i(axi_arready_i),
-      .axi_rid_i    (axi_rid_i),
-      .axi_rdata_i  (axi_rdata_i),
-      .axi_rresp_i  (axi_rresp_i),
-      .axi_rlast_i  (axi_rlast_i),
-      .axi_rvalid_i (axi_rvalid_i),
-      .axi_rready_o (axi_rready_o),
-      .rd_valid_o   (rd_valid),
-      .rd_data_o    (dma_rd_data_o),
-      .rd_last_o    (dma_rd_last_o),
-      .rd_err_o     (dma_rd_err_o),
-      .err_valid_o  (rd_err_valid),
-      .err_decerr_o (rd_err_decerr),
-      .err_client_o (rd_err_client),
-      .err_addr_o   (rd_err_addr),
-      .idle_o       (rd_idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (cmd_abort_i),
+      .req_valid_i   (rd_req_valid),
+      .req_ready_o   (rd_req_ready),
+      .req_addr_i    (rd_req_addr),
+      .req_len_i     (rd_req_len),
+      .axi_arid_o    (axi_arid_o),
+      .axi_araddr_o  (axi_araddr_o),
+      .axi_arlen_o   (axi_arlen_o),
+      .axi_arsize_o  (axi_arsize_o),
+      .axi_arburst_o (axi_arburst_o),
+      .axi_arvalid_o (axi_arvalid_o),
+      .axi_arready_i (axi_arready_i),
+      .axi_rid_i     (axi_rid_i),
+      .axi_rdata_i   (axi_rdata_i),
+      .axi_rresp_i   (axi_rresp_i),
+      .axi_rlast_i   (axi_rlast_i),
+      .axi_rvalid_i  (axi_rvalid_i),
+      .axi_rready_o  (axi_rready_o),
+      .rd_valid_o    (rd_valid),
+      .rd_data_o     (dma_rd_data_o),
+      .rd_last_o     (dma_rd_last_o),
+      .rd_err_o      (dma_rd_err_o),
+      .err_valid_o   (rd_err_valid),
+      .err_decerr_o  (rd_err_decerr),
+      .err_client_o  (rd_err_client),
+      .err_addr_o    (rd_err_addr),
+      .check_fail_o  (rd_check_fail),
+      .check_client_o(rd_check_client),
+      .idle_o        (rd_idle)
   );
 
   // write response ids are ignored, every write uses awid 0
@@ -198,6 +203,7 @@ module mnt_dma #(
       .err_first_o  (wr_err_first),
       .err_decerr_o (wr_err_decerr),
       .err_addr_o   (wr_err_addr),
+      .check_fail_o (wr_check_fail),
       .idle_o       (wr_idle)
   );
 
@@ -206,7 +212,8 @@ module mnt_dma #(
   assign axi_awburst_o = 2'b01;
 
   // error report, a read error goes first and a write error waits in the response queue, unless
-  // it has waited long and the read error's report is dropped
+  // it has waited long and the read error's report is dropped. A failed request check ends the
+  // layer as uncorrectable, so it takes the port from either.
   reg err_valid_q;
   reg [CODE_W-1:0] err_code_q;
   reg [CLIENT_W-1:0] err_client_q;
@@ -219,8 +226,14 @@ module mnt_dma #(
       err_client_q <= {CLIENT_W{1'b0}};
       err_addr_q   <= {ADDR_W{1'b0}};
     end else begin
-      err_valid_q <= rd_err_valid || wr_err_valid;
-      if (rd_err_valid && !wr_err_first) begin
+      err_valid_q <= rd_err_valid || wr_err_valid || rd_check_fail || wr_check_fail;
+      if (rd_check_fail) begin
+        err_code_q   <= CODE_REQ_CHECK;
+        err_client_q <= {1'b0, rd_check_client};
+      end else if (wr_check_fail) begin
+        err_code_q   <= CODE_REQ_CHECK;
+        err_client_q <= CLIENT_WRITE[CLIENT_W-1:0];
+      end else if (rd_err_valid && !wr_err_first) begin
         err_code_q   <= rd_err_decerr ? CODE_RD_DECERR : CODE_RD_SLVERR;
         err_client_q <= {1'b0, rd_err_client};
         err_addr_q   <= rd_err_addr;

@@ -36,6 +36,8 @@ module mnt_dma_rd #(
     output wire        err_decerr_o,
     output wire [ 1:0] err_client_o,
     output wire [31:0] err_addr_o,
+    output wire        check_fail_o,
+    output wire [ 1:0] check_client_o,
 
     output wire idle_o
 );
@@ -62,6 +64,7 @@ module mnt_dma_rd #(
   reg [CLIENTS-1:0] hold_valid_q;
   reg [BEAT_ADDR_W-1:0] hold_addr_q[0:CLIENTS-1];
   reg [LEN_W-1:0] hold_len_q[0:CLIENTS-1];
+  reg [CLIENTS-1:0] hold_par_q;
   reg [CLIENT_IDX_W-1:0] rr_q;
 
   // second half of a request split at 4 KiB
@@ -69,6 +72,7 @@ module mnt_dma_rd #(
   reg [CLIENT_IDX_W-1:0] split_client_q;
   reg [PAGE_NUM_W-1:0] split_page_q;
   reg [LEN_W-1:0] split_len_q;
+  reg split_par_q;
 
   // address channel register and skid
   reg ar_valid_q;
@@ -76,11 +80,14 @@ module mnt_dma_rd #(
   reg [ADDR_W-1:0] ar_addr_q;
   reg [LEN_W-1:0] ar_len_q;
   reg ar_final_q;
+  reg ar_par_q;
+  reg ar_stop_q;
   reg skid_valid_q;
   reg [CLIENT_IDX_W-1:0] skid_client_q;
   reg [ADDR_W-1:0] skid_addr_q;
   reg [LEN_W-1:0] skid_len_q;
   reg skid_final_q;
+  reg skid_par_q;
 
   // outstanding bursts
   reg [CNT_W-1:0] out_cnt_q;
@@ -136,15 +143,21 @@ module mnt_dma_rd #(
   wire pick_cross = pick_end[PAGE_W];
   wire [LEN_W-1:0] pick_first_len = pick_cross ? ~pick_beat[LEN_W-1:0] : pick_len;
   wire [LEN_W-1:0] pick_rest_len = pick_end[LEN_W-1:0];
+  wire [PAGE_NUM_W-1:0] pick_next_page = pick_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1;
+
+  // parity of each part follows from the parity of the held request, never from its fields alone
+  wire pick_par = hold_par_q[grant_idx];
+  wire pick_first_par = pick_par ^ (^pick_len) ^ (^pick_first_len);
+  wire pick_rest_par = pick_par ^ (^pick_addr) ^ (^pick_len) ^ (^pick_next_page) ^ (^pick_rest_len);
 
   // burst entering the address stage
   wire push = split_go || grant_go;
   wire [CLIENT_IDX_W-1:0] push_client = split_go ? split_client_q : grant_idx;
-  wire [PAGE_NUM_W-1:0] split_next_page = split_page_q + 1'b1;
-  wire [ADDR_W-1:0] push_addr = split_go ? {split_next_page, {PAGE_SHIFT{1'b0}}} :
+  wire [ADDR_W-1:0] push_addr = split_go ? {split_page_q, {PAGE_SHIFT{1'b0}}} :
       {pick_addr, {BEAT_SHIFT{1'b0}}};
   wire [LEN_W-1:0] push_len = split_go ? split_len_q : pick_first_len;
   wire push_final = split_go || !pick_cross;
+  wire push_par = split_go ? split_par_q : pick_first_par;
 
   // free tag, lowest first
   reg [TAG_W-1:0] free_tag;
@@ -157,8 +170,13 @@ module mnt_dma_rd #(
     end
   end
 
+  // request check, a burst whose address or length fails its parity is withdrawn and held until abort
+  wire ar_bad = ar_valid_q && (ar_par_q != ^{ar_addr_q, ar_len_q});
+  wire ar_stop = ar_bad || ar_stop_q;
+  wire ar_present = ar_valid_q && !ar_stop;
+
   // bursts are booked when the address is taken
-  wire ar_hs = ar_valid_q && axi_arready_i;
+  wire ar_hs = ar_present && axi_arready_i;
 
   // returned beat lookup
   wire r_client_ok = (rid_s1[AXI_ID_W-1:CLIENT_IDX_W] == {(AXI_ID_W - CLIENT_IDX_W) {1'b0}});
@@ -175,6 +193,7 @@ module mnt_dma_rd #(
     if (!rst_ni) begin
       hold_valid_q <= {CLIENTS{1'b0}};
       rr_q <= {CLIENT_IDX_W{1'b0}};
+      hold_par_q <= {CLIENTS{1'b0}};
       for (i = 0; i < CLIENTS; i = i + 1) begin
         hold_addr_q[i] <= {BEAT_ADDR_W{1'b0}};
         hold_len_q[i]  <= {LEN_W{1'b0}};
@@ -185,8 +204,9 @@ module mnt_dma_rd #(
           hold_valid_q[i] <= 1'b0;
         end else if (req_valid_i[i] && req_ready_o[i]) begin
           hold_valid_q[i] <= 1'b1;
-          hold_addr_q[i]  <= req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
-          hold_len_q[i]   <= req_len_i[i*LEN_W+:LEN_W];
+          hold_addr_q[i] <= req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
+          hold_len_q[i] <= req_len_i[i*LEN_W+:LEN_W];
+          hold_par_q[i]   <= ^{req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W], req_len_i[i*LEN_W+:LEN_W]};
         end else if (grant_vec[i]) begin
           hold_valid_q[i] <= 1'b0;
         end
@@ -204,18 +224,21 @@ module mnt_dma_rd #(
       split_client_q <= {CLIENT_IDX_W{1'b0}};
       split_page_q   <= {PAGE_NUM_W{1'b0}};
       split_len_q    <= {LEN_W{1'b0}};
+      split_par_q    <= 1'b0;
     end else if (abort_i || split_go) begin
       split_valid_q <= 1'b0;
     end else if (grant_go && pick_cross) begin
       split_valid_q  <= 1'b1;
       split_client_q <= grant_idx;
-      split_page_q   <= pick_addr[BEAT_ADDR_W-1:PAGE_W];
+      split_page_q   <= pick_next_page;
       split_len_q    <= pick_rest_len;
+      split_par_q    <= pick_rest_par;
     end
   end
 
-  // address channel, a burst still in the skid under abort was never presented and is dropped
-  wire ar_free = !ar_valid_q || axi_arready_i;
+  // address channel, a burst still in the skid under abort was never presented and is dropped, as
+  // is a withdrawn burst in the address register
+  wire ar_free = !ar_valid_q || ar_hs;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q    <= 1'b0;
@@ -223,11 +246,14 @@ module mnt_dma_rd #(
       ar_addr_q     <= {ADDR_W{1'b0}};
       ar_len_q      <= {LEN_W{1'b0}};
       ar_final_q    <= 1'b0;
+      ar_par_q      <= 1'b0;
+      ar_stop_q     <= 1'b0;
       skid_valid_q  <= 1'b0;
       skid_client_q <= {CLIENT_IDX_W{1'b0}};
       skid_addr_q   <= {ADDR_W{1'b0}};
       skid_len_q    <= {LEN_W{1'b0}};
       skid_final_q  <= 1'b0;
+      skid_par_q    <= 1'b0;
     end else begin
       if (ar_free) begin
         if (skid_valid_q && !abort_i) begin
@@ -236,6 +262,7 @@ module mnt_dma_rd #(
           ar_addr_q    <= skid_addr_q;
           ar_len_q     <= skid_len_q;
           ar_final_q   <= skid_final_q;
+          ar_par_q     <= skid_par_q;
           skid_valid_q <= 1'b0;
         end else if (push) begin
           ar_valid_q  <= 1'b1;
@@ -243,6 +270,7 @@ module mnt_dma_rd #(
           ar_addr_q   <= push_addr;
           ar_len_q    <= push_len;
           ar_final_q  <= push_final;
+          ar_par_q    <= push_par;
         end else begin
           ar_valid_q <= 1'b0;
         end
@@ -252,9 +280,16 @@ module mnt_dma_rd #(
         skid_addr_q   <= push_addr;
         skid_len_q    <= push_len;
         skid_final_q  <= push_final;
+        skid_par_q    <= push_par;
       end
       if (abort_i) begin
         skid_valid_q <= 1'b0;
+        ar_stop_q    <= 1'b0;
+        if (ar_stop) begin
+          ar_valid_q <= 1'b0;
+        end
+      end else if (ar_bad) begin
+        ar_stop_q <= 1'b1;
       end
     end
   end
@@ -352,13 +387,15 @@ module mnt_dma_rd #(
   assign err_decerr_o = rresp_s1[0];
   assign err_client_o = r_client;
   assign err_addr_o = tag_addr_q[r_head_tag];
+  assign check_fail_o = ar_bad && !ar_stop_q;
+  assign check_client_o = ar_client_q;
 
   assign axi_arid_o = {{(AXI_ID_W - CLIENT_IDX_W) {1'b0}}, ar_client_q};
   assign axi_araddr_o = ar_addr_q;
   assign axi_arlen_o = {4'b0000, ar_len_q};
   assign axi_arsize_o = BEAT_SHIFT[2:0];
   assign axi_arburst_o = BURST_INCR;
-  assign axi_arvalid_o = ar_valid_q;
+  assign axi_arvalid_o = ar_present;
   assign axi_rready_o = rready_q;
 
   assign idle_o = !(|hold_valid_q) && !split_valid_q && !ar_valid_q && !skid_valid_q &&

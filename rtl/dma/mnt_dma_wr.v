@@ -39,6 +39,7 @@ module mnt_dma_wr #(
     output wire        err_first_o,
     output wire        err_decerr_o,
     output wire [31:0] err_addr_o,
+    output wire        check_fail_o,
 
     output wire idle_o
 );
@@ -64,6 +65,7 @@ module mnt_dma_wr #(
   reg [ADDR_W-1:0] queue_addr_q[0:QUEUE_DEPTH-1];
   reg [LEN_W-1:0] queue_len_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_final_q;
+  reg [QUEUE_DEPTH-1:0] queue_par_q;
   reg [QUEUE_PTR_W-1:0] queue_wr_q;
   reg [QUEUE_PTR_W-1:0] queue_issue_q;
   reg [QUEUE_PTR_W-1:0] queue_send_q;
@@ -73,11 +75,14 @@ module mnt_dma_wr #(
   reg split_valid_q;
   reg [PAGE_NUM_W-1:0] split_page_q;
   reg [LEN_W-1:0] split_len_q;
+  reg split_par_q;
 
   // axi state
   reg aw_valid_q;
   reg [ADDR_W-1:0] aw_addr_q;
   reg [LEN_W-1:0] aw_len_q;
+  reg aw_par_q;
+  reg aw_stop_q;
   reg w_valid_q;
   reg w_last_q;
   reg [WORD_W-1:0] w_data_q;
@@ -99,26 +104,42 @@ module mnt_dma_wr #(
   wire [PAGE_W-1:0] req_beat = req_addr_i[PAGE_SHIFT-1:BEAT_SHIFT];
   wire [PAGE_W:0] req_end = {1'b0, req_beat} + {{(PAGE_W + 1 - LEN_W) {1'b0}}, req_len_i};
   wire req_cross = req_end[PAGE_W];
+  wire [LEN_W-1:0] req_first_len = req_cross ? ~req_beat[LEN_W-1:0] : req_len_i;
+  wire [PAGE_NUM_W-1:0] req_next_page = req_addr_i[ADDR_W-1:PAGE_SHIFT] + 1'b1;
+
+  // parity of each part follows from the parity of the request
+  wire req_par = ^{req_addr_i[ADDR_W-1:BEAT_SHIFT], req_len_i};
+  wire req_first_par = req_par ^ (^req_len_i) ^ (^req_first_len);
+  wire req_rest_par = req_par ^ (^req_addr_i[ADDR_W-1:BEAT_SHIFT]) ^ (^req_len_i) ^
+      (^req_next_page) ^ (^req_end[LEN_W-1:0]);
 
   assign req_ready_o = abort_i || (!split_valid_q && !queue_full);
   wire req_take = req_valid_i && req_ready_o && !abort_i;
   wire split_go = split_valid_q && !queue_full && !abort_i;
   wire queue_push = req_take || split_go;
-  wire [PAGE_NUM_W-1:0] split_next_page = split_page_q + 1'b1;
-  wire [ADDR_W-1:0] push_addr = split_go ? {split_next_page, {PAGE_SHIFT{1'b0}}} :
+  wire [ADDR_W-1:0] push_addr = split_go ? {split_page_q, {PAGE_SHIFT{1'b0}}} :
       {req_addr_i[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
-  wire [LEN_W-1:0] push_len = split_go ? split_len_q :
-      (req_cross ? ~req_beat[LEN_W-1:0] : req_len_i);
+  wire [LEN_W-1:0] push_len = split_go ? split_len_q : req_first_len;
   wire push_final = split_go || !req_cross;
+  wire push_par = split_go ? split_par_q : req_first_par;
+
+  // request check, a burst whose address or length fails its parity is withdrawn with its data
+  // and held until abort
+  wire aw_bad = aw_valid_q && (aw_par_q != ^{aw_addr_q, aw_len_q});
+  wire aw_stop = aw_bad || aw_stop_q;
+  wire aw_present = aw_valid_q && !aw_stop;
+  wire aw_hs = aw_present && axi_awready_i;
 
   // address issue, the client holds every beat of a request it has handed over
   wire [LEN_W-1:0] issue_len = queue_len_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-  wire aw_go = (!aw_valid_q || axi_awready_i) && (queue_issue_q != queue_wr_q) &&
+  wire aw_go = (!aw_valid_q || aw_hs) && (queue_issue_q != queue_wr_q) &&
       (queue_out < DMA_WR_OUT_MAX[QUEUE_PTR_W-1:0]) && !abort_i;
 
   // beats pulled from the client into the data register, for bursts whose address is presented
   wire [LEN_W-1:0] send_len = queue_len_q[queue_send_q[QUEUE_IDX_W-1:0]];
-  wire send_clear = (queue_send_q == queue_issue_q);
+  wire [QUEUE_PTR_W-1:0] queue_issued_last = queue_issue_q - 1'b1;
+  wire send_held = aw_stop && (queue_send_q == queue_issued_last);
+  wire send_clear = (queue_send_q == queue_issue_q) || send_held;
   wire send_free = !send_clear && (!w_valid_q || axi_wready_i);
   wire send_go = send_free && wd_valid_i;
   wire send_end = send_go && (send_cnt_q == send_len);
@@ -146,21 +167,24 @@ module mnt_dma_wr #(
       queue_send_q <= {QUEUE_PTR_W{1'b0}};
       queue_resp_q <= {QUEUE_PTR_W{1'b0}};
       queue_final_q <= {QUEUE_DEPTH{1'b0}};
+      queue_par_q <= {QUEUE_DEPTH{1'b0}};
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
         queue_len_q[i] <= {LEN_W{1'b0}};
       end
       split_valid_q <= 1'b0;
       split_page_q  <= {PAGE_NUM_W{1'b0}};
       split_len_q   <= {LEN_W{1'b0}};
+      split_par_q   <= 1'b0;
     end else begin
       if (queue_push) begin
         queue_len_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_len;
         queue_final_q[queue_wr_q[QUEUE_IDX_W-1:0]] <= push_final;
+        queue_par_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_par;
       end
 
-      // unissued bursts are dropped under abort
+      // unissued bursts are dropped under abort, and so is a withdrawn one
       if (abort_i) begin
-        queue_wr_q <= queue_issue_q;
+        queue_wr_q <= aw_stop ? queue_issued_last : queue_issue_q;
         split_valid_q <= 1'b0;
       end else begin
         if (queue_push) begin
@@ -170,13 +194,16 @@ module mnt_dma_wr #(
           split_valid_q <= 1'b0;
         end else if (req_take && req_cross) begin
           split_valid_q <= 1'b1;
-          split_page_q  <= req_addr_i[ADDR_W-1:PAGE_SHIFT];
+          split_page_q  <= req_next_page;
           split_len_q   <= req_end[LEN_W-1:0];
+          split_par_q   <= req_rest_par;
         end
       end
 
       if (aw_go) begin
         queue_issue_q <= queue_issue_q + 1'b1;
+      end else if (abort_i && aw_stop) begin
+        queue_issue_q <= queue_issued_last;
       end
       if (send_end) begin
         queue_send_q <= queue_send_q + 1'b1;
@@ -199,12 +226,22 @@ module mnt_dma_wr #(
       aw_valid_q <= 1'b0;
       aw_addr_q  <= {ADDR_W{1'b0}};
       aw_len_q   <= {LEN_W{1'b0}};
-    end else if (aw_go) begin
-      aw_valid_q <= 1'b1;
-      aw_addr_q  <= queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-      aw_len_q   <= issue_len;
-    end else if (axi_awready_i) begin
-      aw_valid_q <= 1'b0;
+      aw_par_q   <= 1'b0;
+      aw_stop_q  <= 1'b0;
+    end else begin
+      if (aw_go) begin
+        aw_valid_q <= 1'b1;
+        aw_addr_q  <= queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
+        aw_len_q   <= issue_len;
+        aw_par_q   <= queue_par_q[queue_issue_q[QUEUE_IDX_W-1:0]];
+      end else if (aw_hs || (abort_i && aw_stop)) begin
+        aw_valid_q <= 1'b0;
+      end
+      if (abort_i) begin
+        aw_stop_q <= 1'b0;
+      end else if (aw_bad) begin
+        aw_stop_q <= 1'b1;
+      end
     end
   end
 
@@ -264,10 +301,11 @@ module mnt_dma_wr #(
   assign err_first_o = err_first;
   assign err_decerr_o = resp_head[0];
   assign err_addr_o = queue_addr_q[resp_idx];
+  assign check_fail_o = aw_bad && !aw_stop_q;
 
   assign axi_awaddr_o = aw_addr_q;
   assign axi_awlen_o = {4'b0000, aw_len_q};
-  assign axi_awvalid_o = aw_valid_q;
+  assign axi_awvalid_o = aw_present;
   assign axi_wdata_o = w_data_q;
   assign axi_wstrb_o = w_strb_q;
   assign axi_wlast_o = w_last_q;

@@ -61,6 +61,9 @@ localparam integer CLIENT_ACT = 3;
 localparam integer CLIENT_WRITE = 4;
 localparam integer CLIENT_W = 3;
 
+// code of the dma error report for a request that failed its parity, never a layer code
+localparam [3:0] CODE_REQ_CHECK = 4'd8;
+
 // pipeline contract between units
 localparam integer ARR_SH_LAT = 2;
 localparam integer ARR_OUT_LAT = N + 2;
