@@ -317,7 +317,9 @@ module mnt_dma_chk #(
       ((dma_cmd_err_code_o == CODE_RD_SLVERR || dma_cmd_err_code_o == CODE_RD_DECERR) &&
        dma_cmd_err_client_o < 4) ||
       ((dma_cmd_err_code_o == CODE_WR_SLVERR || dma_cmd_err_code_o == CODE_WR_DECERR) &&
-       int'(dma_cmd_err_client_o) == CLIENT_WRITE));
+       int'(dma_cmd_err_client_o) == CLIENT_WRITE) ||
+      (dma_cmd_err_code_o == CODE_REQ_CHECK &&
+       (dma_cmd_err_client_o < 4 || int'(dma_cmd_err_client_o) == CLIENT_WRITE)));
 
   // quiet bus in reset; a flop that powers up set while the reset is already low is cleared only
   // by the first clock edge in simulation, so the check samples at the falling edge
