@@ -38,7 +38,7 @@ def size_of(test):
 # the design assigns with non-blocking assignments, both of which Verilator refuses, so in its
 # build they would run without their upsets
 DEPOSIT_TESTS = (
-    "+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req", "+TEST=upset_cmd",
+    "+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req", "+TEST=upset_cmd", "+TEST=upset_dma",
     "+TEST=upset_skew", "+TEST=upset_done", "+TEST=upset_burst", "+TEST=upset_retry",
     "+TEST=fault_hold_pixel", "+TEST=fault_hold_bank",
 )

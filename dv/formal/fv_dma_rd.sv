@@ -43,6 +43,8 @@ module fv_dma_rd (
   logic [31:0] err_addr;
   logic idle;
 
+  wire check_fail;
+
   mnt_dma_rd #(
       .N(N)
   ) dut (
@@ -74,6 +76,8 @@ module fv_dma_rd (
       .err_decerr_o (err_decerr),
       .err_client_o (err_client),
       .err_addr_o   (err_addr),
+      .check_fail_o (check_fail),
+      .check_client_o(),
       .idle_o       (idle)
   );
 
@@ -310,6 +314,7 @@ module fv_dma_rd (
         burst_fields: assert (araddr[2:0] == 3'b000 && arsize == 3'd3 && arburst == 2'b01 &&
                               arid[3:2] == 2'b00);
       end
+      no_check_fail: assert (!check_fail);
       if (ar_held) begin
         ar_stable: assert (arvalid && arid == arid_q && araddr == araddr_q && arlen == arlen_q);
       end
@@ -357,12 +362,20 @@ module fv_dma_rd (
       helper_book: assert (5'(dut.out_cnt_q) + 5'(dut.ar_valid_q) + 5'(dut.skid_valid_q) <= 5'd8);
       helper_skid: assert (!dut.skid_valid_q || (dut.skid_addr_q[2:0] == 3'b000 &&
                            10'(dut.skid_addr_q[11:3]) + 10'(dut.skid_len_q) < 10'(PAGE_BEATS)));
+      helper_ar_par: assert (!dut.ar_valid_q || dut.ar_par_q == ^{dut.ar_addr_q, dut.ar_len_q});
+      helper_skid_par: assert (!dut.skid_valid_q || dut.skid_par_q == ^{dut.skid_addr_q, dut.skid_len_q});
+      helper_split_par: assert (!dut.split_valid_q || dut.split_par_q == ^{dut.split_page_q, dut.split_len_q});
+      helper_stop: assert (!dut.ar_stop_q);
       helper_stage: assert (dut.rvalid_s1 == r_hs_q && (!r_hs_q || dut.rid_s1 == rid_q));
     end
   end
 
   for (genvar c = 0; c < 4; c++) begin : g_helper
     wire [9:0] hold_end = 10'(dut.hold_addr_q[c][8:0]) + 10'(dut.hold_len_q[c]);
+    always_comb begin
+      if (!init_q && dut.hold_valid_q[c])
+        helper_hold_par: assert (dut.hold_par_q[c] == ^{dut.hold_addr_q[c], dut.hold_len_q[c]});
+    end
     wire [3:0] held = dut.hold_valid_q[c] ? 4'(1 + hold_end[9]) : 4'd0;
     wire [3:0] staged = 4'(dut.split_valid_q && dut.split_client_q == c) +
         4'(dut.ar_valid_q && dut.ar_client_q == c) + 4'(dut.skid_valid_q && dut.skid_client_q == c);
@@ -404,7 +417,7 @@ module fv_dma_rd (
     if (where < n_ar) return dut.ar_addr_q == want_addr && dut.ar_len_q == want_len && dut.ar_final_q == want_final;
     if (where < n_skid) return dut.skid_addr_q == want_addr && dut.skid_len_q == want_len &&
         dut.skid_final_q == want_final;
-    if (where < n_split) return part && dut.split_page_q == track_addr_q[31:12] && dut.split_len_q == track_rest_len;
+    if (where < n_split) return part && dut.split_page_q == track_addr_q[31:12] + 20'd1 && dut.split_len_q == track_rest_len;
     return !part && where == n_split && t_hold && t_hold_addr == track_addr_q[31:3] && t_hold_len == track_len_q;
   endfunction
 

@@ -41,6 +41,8 @@ module fv_dma_wr (
   logic [31:0] err_addr;
   logic idle;
 
+  wire check_fail;
+
   mnt_dma_wr #(
       .N       (N),
       .ERR_WAIT(ERR_WAIT_MAX)
@@ -74,6 +76,7 @@ module fv_dma_wr (
       .err_first_o  (err_first),
       .err_decerr_o (err_decerr),
       .err_addr_o   (err_addr),
+      .check_fail_o (check_fail),
       .idle_o       (idle)
   );
 
@@ -338,6 +341,8 @@ module fv_dma_wr (
 
   always_comb begin
     if (!init_q) begin
+      no_check_fail: assert (!check_fail);
+
       // at most eight writes outstanding
       outstanding: assert (aw_open_q <= OUT_MAX);
 
@@ -417,6 +422,9 @@ module fv_dma_wr (
       helper_send_cnt: assert (queue_sending != 0 ? dut.send_cnt_q <= dut.queue_len_q[dut.queue_send_q[3:0]] :
                                dut.send_cnt_q == 4'd0);
       helper_abort: assert (!abort_q || (queue_unissued == 0 && !dut.split_valid_q));
+      helper_aw_par: assert (!dut.aw_valid_q || dut.aw_par_q == ^{dut.aw_addr_q, dut.aw_len_q});
+      helper_split_par: assert (!dut.split_valid_q || dut.split_par_q == ^{dut.split_page_q, dut.split_len_q});
+      helper_stop: assert (!dut.aw_stop_q);
       helper_err_wait: assert (dut.err_wait_q == err_run_q && (dut.resp_wr_q != dut.resp_rd_q ||
                                dut.err_wait_q == 0));
     end
@@ -428,6 +436,7 @@ module fv_dma_wr (
       if (!init_q && live) begin
         helper_page: assert (dut.queue_addr_q[slot][2:0] == 3'b000 &&
                              10'(dut.queue_addr_q[slot][11:3]) + 10'(dut.queue_len_q[slot]) < 10'(PAGE_BEATS));
+        helper_queue_par: assert (dut.queue_par_q[slot] == ^{dut.queue_addr_q[slot], dut.queue_len_q[slot]});
       end
     end
   end

@@ -233,4 +233,10 @@ module mnt_tb_inject #(
     ok   = 1'b0;
   endtask
 
+  task automatic dma_flip(int field, int bit_index, output logic [31:0] addr, output logic [3:0] len);
+    $error("gate level: no dma request to flip");
+    addr = '0;
+    len  = '0;
+  endtask
+
 endmodule

@@ -767,4 +767,43 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RETRY
+  // one bit of a request queued in the dma, deposited once the request is there: a read client's
+  // held address or length, the second address of a read split, or an unissued write address
+  task automatic dma_flip(int field, int bit_index, output logic [31:0] addr, output logic [3:0] len);
+    int client;
+    int slot;
+    addr = '0;
+    len  = '0;
+    case (field)
+      0, 2: begin
+        @(negedge tb.clk iff (tb.dut.u_dma.u_rd.hold_valid_q[CLIENT_WGT] === 1'b1 ||
+                              tb.dut.u_dma.u_rd.hold_valid_q[CLIENT_ACT] === 1'b1));
+        client = tb.dut.u_dma.u_rd.hold_valid_q[CLIENT_WGT] ? CLIENT_WGT : CLIENT_ACT;
+        addr = {tb.dut.u_dma.u_rd.hold_addr_q[client], {LOG_N{1'b0}}};
+        len = tb.dut.u_dma.u_rd.hold_len_q[client];
+        if (field == 0) addr = addr ^ (32'h1 << bit_index);
+        else len = len ^ (4'h1 << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_dma.u_rd.hold_addr_q[client] = addr[31:LOG_N];
+        tb.dut.u_dma.u_rd.hold_len_q[client] = len;
+`endif
+      end
+      1: begin
+        @(negedge tb.clk iff tb.dut.u_dma.u_rd.split_valid_q === 1'b1);
+        addr = {tb.dut.u_dma.u_rd.split_page_q, 12'h000} ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_rd.split_len_q;
+`ifndef VERILATOR
+        tb.dut.u_dma.u_rd.split_page_q = addr[31:12];
+`endif
+      end
+      default: begin
+        @(negedge tb.clk iff tb.dut.u_dma.u_wr.queue_wr_q !== tb.dut.u_dma.u_wr.queue_issue_q);
+        slot = int'(tb.dut.u_dma.u_wr.queue_issue_q[3:0]);
+        addr = tb.dut.u_dma.u_wr.queue_addr_q[slot] ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_wr.queue_len_q[slot];
+        tb.dut.u_dma.u_wr.queue_addr_q[slot] = addr;
+      end
+    endcase
+  endtask
+
 endmodule

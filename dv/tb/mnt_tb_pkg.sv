@@ -3448,6 +3448,7 @@ package mnt_tb_pkg;
 `include "ext/upset_feed_tests.svh"
 `include "ext/upset_wgt_tests.svh"
 `include "ext/upset_cmd_tests.svh"
+`include "ext/upset_dma_tests.svh"
 `include "ext/upset_review_tests.svh"
 `include "ext/meet_tests.svh"
 `include "ext/wrap_tests.svh"
@@ -3485,6 +3486,7 @@ package mnt_tb_pkg;
         "upset_feed": test_upset_feed();
         "upset_wgt", "upset_wgt_req": test_upset(test);
         "upset_cmd": test_upset_cmd();
+        "upset_dma": test_upset_dma();
         "upset_skew", "upset_done", "upset_burst", "meet_abort", "meet_bus": test_review(test);
         "fault_hold_pixel", "fault_hold_bank": test_fault_hold(test);
         "upset_retry": test_upset_retry();
