@@ -212,3 +212,8 @@ The architecture was reviewed before design work by readers who had only the req
      - minor
      - One buffer is kept, in the output stage. A request goes to the DMA only when all its beats are buffered and have passed the drain re-check, and the DMA pulls each beat as it sends it, so WVALID still never waits on the engine.
      - ``dma_n8``, ``dma_n32``, the proofs ``dma_wr`` and ``dma_wr_order`` (bounded to 9 cycles), and every top-level test that writes
+   * - DR-41
+     - The clients' bound and position checks act before the DMA. A bit flipped in a queued read or write address or length, or in the second address that the DMA forms for a 4 KiB split, sends a wrong burst that every later check accepts, so a whole k-group can be written CLEAN and wrong.
+     - serious
+     - A parity bit follows every request from the DMA's client port through its queues and split logic, the parity of each split part is derived from that of the request, and the AXI address and length are compared with it while the address is presented. A failing burst is withdrawn and the layer ends UNCORRECTABLE with a record-check entry. W beats already accepted by the slave for a burst whose address flips while AWREADY is low are not withdrawn.
+     - ``upset_dma_n8``, ``upset_dma_n32`` (held read address and length, the split's second address and an unissued write address, with no AWREADY backpressure), the proofs ``dma_rd`` and ``dma_wr``

@@ -472,7 +472,7 @@ The error log is a FIFO of 16 entries. An entry is appended for every verdict ot
      - 31:0
      - syndrome
 
-The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone. A failed check of the command processor's own records (a verdict for a bank whose tile is not the next to be decided, a bank state, a retry or drain record or one of their pointers that fails its parity, or copies of the loop nest or of a written-tile count that differ) gives an entry of kind CHECKER with lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone, and ends the layer with code UNCORRECTABLE. When the record of a failed drain re-check fails its own check, this entry takes the place of the drain re-check's entry. The next tile to be decided is the oldest tile whose tile bound has started and that has had no verdict since. A verdict for a tile whose last pixel the feeder never presented, because an upset changed its flags, is therefore refused as well. A refused verdict gets no entry of its own, the CHECKER entry takes its place, and its tile is never written. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
+The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone. A failed check of the command processor's own records (a verdict for a bank whose tile is not the next to be decided, a bank state, a retry or drain record or one of their pointers that fails its parity, or copies of the loop nest or of a written-tile count that differ, or a DMA request whose address or length fails its parity at the AXI address channel) gives an entry of kind CHECKER with lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone, and ends the layer with code UNCORRECTABLE. When the record of a failed drain re-check fails its own check, this entry takes the place of the drain re-check's entry. The next tile to be decided is the oldest tile whose tile bound has started and that has had no verdict since. A verdict for a tile whose last pixel the feeder never presented, because an upset changed its flags, is therefore refused as well. A refused verdict gets no entry of its own, the CHECKER entry takes its place, and its tile is never written. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
 
 Requests that meet
 ------------------
@@ -514,6 +514,8 @@ Requests that meet
      - the layer ends with the code of the bus error, and LAYER_STATUS bits 10:8 and ERR_ADDR are written for it
    * - a read error response and a write error response in the same cycle
      - the layer ends with the read error's code (RD_SLVERR or RD_DECERR), LAYER_STATUS bits 10:8 give the read client, and ERR_ADDR the start address of the read burst
+   * - a DMA request whose address or length fails its parity, in any cycle of the layer
+     - the request never completes its address handshake, the layer ends with code UNCORRECTABLE through the clean abort with ``fault_o`` and the record-check entry, and a bus error of the same cycle is not reported
    * - a verdict that gives an error-log entry, taken in the cycle in which a failed drain re-check of another tile is reported
      - both entries are appended, the verdict's entry first
 
