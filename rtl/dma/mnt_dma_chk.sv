@@ -52,8 +52,6 @@ module mnt_dma_chk #(
     input logic       dma_cmd_err_valid_o,
     input logic [3:0] dma_cmd_err_code_o,
     input logic [2:0] dma_cmd_err_client_o,
-    input logic       rd_check_fail,
-    input logic       wr_check_fail,
 
     input logic [3:0] rd_out_cnt_q,
     input logic [7:0] rd_tag_busy_q,
@@ -90,16 +88,7 @@ module mnt_dma_chk #(
       aw_held_q <= axi_awvalid_o && !axi_awready_i;
     end
   end
-  wire  aw_new = axi_awvalid_o && !aw_held_q;
-
-  // a request withdrawn by its parity check breaks the handshake rules and the beat counts below
-  // until reset, so those properties stop there
-  logic withdrawn_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) withdrawn_q <= 1'b0;
-    else if (rd_check_fail || wr_check_fail) withdrawn_q <= 1'b1;
-  end
-  wire withdrawn = withdrawn_q || rd_check_fail || wr_check_fail;
+  wire aw_new = axi_awvalid_o && !aw_held_q;
 
   // outstanding bursts seen on the bus
   int  rd_out;
@@ -202,17 +191,17 @@ module mnt_dma_chk #(
 
   // handshake stability on the bus
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) axi_arvalid_o && !axi_arready_i |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_arvalid_o && !axi_arready_i |=>
       axi_arvalid_o && $stable(
       {axi_arid_o, axi_araddr_o, axi_arlen_o, axi_arsize_o, axi_arburst_o}
   ));
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) axi_awvalid_o && !axi_awready_i |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_awvalid_o && !axi_awready_i |=>
       axi_awvalid_o && $stable(
       {axi_awid_o, axi_awaddr_o, axi_awlen_o, axi_awsize_o, axi_awburst_o}
   ));
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) axi_wvalid_o && !axi_wready_i |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o && !axi_wready_i |=>
       axi_wvalid_o && $stable(
       {axi_wdata_o, axi_wstrb_o, axi_wlast_o}
   ));
@@ -241,14 +230,14 @@ module mnt_dma_chk #(
 
   // write data follows its address without a gap, as the client holds every beat it owes
   a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) axi_wvalid_o |-> w_beats < aw_beats_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |-> w_beats < aw_beats_now);
   a_w_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) w_beats < aw_beats |-> axi_wvalid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_beats < aw_beats |-> axi_wvalid_o);
   a_wlast :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) axi_wvalid_o |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |->
       axi_wlast_o == w_expect_last);
   a_aw_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || withdrawn) aw_new |-> in_beats >= aw_beats_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_new |-> in_beats >= aw_beats_now);
   a_wd_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wd_owed > 0 |-> out_dma_wd_valid_i);
   a_wd_expected :
@@ -402,7 +391,5 @@ bind mnt_dma mnt_dma_chk #(
     .wr_queue_wr_q       (u_wr.queue_wr_q),
     .wr_queue_issue_q    (u_wr.queue_issue_q),
     .wr_queue_send_q     (u_wr.queue_send_q),
-    .wr_queue_resp_q     (u_wr.queue_resp_q),
-    .rd_check_fail       (rd_check_fail),
-    .wr_check_fail       (wr_check_fail)
+    .wr_queue_resp_q     (u_wr.queue_resp_q)
 );

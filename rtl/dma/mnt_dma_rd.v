@@ -81,7 +81,8 @@ module mnt_dma_rd #(
   reg [LEN_W-1:0] ar_len_q;
   reg ar_final_q;
   reg ar_par_q;
-  reg ar_stop_q;
+  reg ar_hide_q;
+  reg ar_failed_q;
   reg skid_valid_q;
   reg [CLIENT_IDX_W-1:0] skid_client_q;
   reg [ADDR_W-1:0] skid_addr_q;
@@ -145,7 +146,8 @@ module mnt_dma_rd #(
   wire [LEN_W-1:0] pick_rest_len = pick_end[LEN_W-1:0];
   wire [PAGE_NUM_W-1:0] pick_next_page = pick_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1;
 
-  // parity of each part follows from the parity of the held request, never from its fields alone
+  // parity of each part follows from the parity of the held request, never from its fields alone,
+  // and covers the client index that becomes ARID
   wire pick_par = hold_par_q[grant_idx];
   wire pick_first_par = pick_par ^ (^pick_len) ^ (^pick_first_len);
   wire pick_rest_par = pick_par ^ (^pick_addr) ^ (^pick_len) ^ (^pick_next_page) ^ (^pick_rest_len);
@@ -170,10 +172,15 @@ module mnt_dma_rd #(
     end
   end
 
-  // request check, a burst whose address or length fails its parity is withdrawn and held until abort
-  wire ar_bad = ar_valid_q && (ar_par_q != ^{ar_addr_q, ar_len_q});
-  wire ar_stop = ar_bad || ar_stop_q;
-  wire ar_present = ar_valid_q && !ar_stop;
+  // request check
+  wire skid_bad = skid_par_q != ^{skid_addr_q, skid_len_q, skid_client_q};
+  wire push_bad = push_par != ^{push_addr, push_len, push_client};
+  wire ar_bad = ar_valid_q && (ar_par_q != ^{ar_addr_q, ar_len_q, ar_client_q});
+
+  // A burst that fails its check as it enters the address register is hidden there until abort.
+  // One that fails later is already on the bus and stays presented, because AXI does not allow a
+  // request to be withdrawn. ARVALID comes from flops alone for the same reason.
+  wire ar_present = ar_valid_q && !ar_hide_q;
 
   // bursts are booked when the address is taken
   wire ar_hs = ar_present && axi_arready_i;
@@ -206,7 +213,9 @@ module mnt_dma_rd #(
           hold_valid_q[i] <= 1'b1;
           hold_addr_q[i] <= req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
           hold_len_q[i] <= req_len_i[i*LEN_W+:LEN_W];
-          hold_par_q[i]   <= ^{req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W], req_len_i[i*LEN_W+:LEN_W]};
+          hold_par_q[i] <= ^{
+            req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W], req_len_i[i*LEN_W+:LEN_W], i[CLIENT_IDX_W-1:0]
+          };
         end else if (grant_vec[i]) begin
           hold_valid_q[i] <= 1'b0;
         end
@@ -237,7 +246,7 @@ module mnt_dma_rd #(
   end
 
   // address channel, a burst still in the skid under abort was never presented and is dropped, as
-  // is a withdrawn burst in the address register
+  // is a hidden burst in the address register
   wire ar_free = !ar_valid_q || ar_hs;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,7 +256,8 @@ module mnt_dma_rd #(
       ar_len_q      <= {LEN_W{1'b0}};
       ar_final_q    <= 1'b0;
       ar_par_q      <= 1'b0;
-      ar_stop_q     <= 1'b0;
+      ar_hide_q     <= 1'b0;
+      ar_failed_q   <= 1'b0;
       skid_valid_q  <= 1'b0;
       skid_client_q <= {CLIENT_IDX_W{1'b0}};
       skid_addr_q   <= {ADDR_W{1'b0}};
@@ -263,6 +273,8 @@ module mnt_dma_rd #(
           ar_len_q     <= skid_len_q;
           ar_final_q   <= skid_final_q;
           ar_par_q     <= skid_par_q;
+          ar_hide_q    <= skid_bad;
+          ar_failed_q  <= 1'b0;
           skid_valid_q <= 1'b0;
         end else if (push) begin
           ar_valid_q  <= 1'b1;
@@ -271,6 +283,8 @@ module mnt_dma_rd #(
           ar_len_q    <= push_len;
           ar_final_q  <= push_final;
           ar_par_q    <= push_par;
+          ar_hide_q   <= push_bad;
+          ar_failed_q <= 1'b0;
         end else begin
           ar_valid_q <= 1'b0;
         end
@@ -282,14 +296,15 @@ module mnt_dma_rd #(
         skid_final_q  <= push_final;
         skid_par_q    <= push_par;
       end
+      if (ar_bad && !ar_free) begin
+        ar_failed_q <= 1'b1;
+      end
       if (abort_i) begin
         skid_valid_q <= 1'b0;
-        ar_stop_q    <= 1'b0;
-        if (ar_stop) begin
+        if (ar_hide_q) begin
           ar_valid_q <= 1'b0;
+          ar_hide_q  <= 1'b0;
         end
-      end else if (ar_bad) begin
-        ar_stop_q <= 1'b1;
       end
     end
   end
@@ -387,7 +402,7 @@ module mnt_dma_rd #(
   assign err_decerr_o = rresp_s1[0];
   assign err_client_o = r_client;
   assign err_addr_o = tag_addr_q[r_head_tag];
-  assign check_fail_o = ar_bad && !ar_stop_q;
+  assign check_fail_o = ar_bad && !ar_failed_q;
   assign check_client_o = ar_client_q;
 
   assign axi_arid_o = {{(AXI_ID_W - CLIENT_IDX_W) {1'b0}}, ar_client_q};

@@ -82,7 +82,8 @@ module mnt_dma_wr #(
   reg [ADDR_W-1:0] aw_addr_q;
   reg [LEN_W-1:0] aw_len_q;
   reg aw_par_q;
-  reg aw_stop_q;
+  reg aw_hide_q;
+  reg aw_failed_q;
   reg w_valid_q;
   reg w_last_q;
   reg [WORD_W-1:0] w_data_q;
@@ -123,22 +124,26 @@ module mnt_dma_wr #(
   wire push_final = split_go || !req_cross;
   wire push_par = split_go ? split_par_q : req_first_par;
 
-  // request check, a burst whose address or length fails its parity is withdrawn with its data
-  // and held until abort
+  // request check
   wire aw_bad = aw_valid_q && (aw_par_q != ^{aw_addr_q, aw_len_q});
-  wire aw_stop = aw_bad || aw_stop_q;
-  wire aw_present = aw_valid_q && !aw_stop;
+
+  // A burst that fails its check as it enters the address register is hidden there with its data
+  // until abort. One that fails later is already on the bus and completes with all its beats,
+  // because AXI does not allow a request to be withdrawn and the slave may hold W beats of it.
+  wire aw_present = aw_valid_q && !aw_hide_q;
   wire aw_hs = aw_present && axi_awready_i;
 
   // address issue, the client holds every beat of a request it has handed over
+  wire [ADDR_W-1:0] issue_addr = queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
   wire [LEN_W-1:0] issue_len = queue_len_q[queue_issue_q[QUEUE_IDX_W-1:0]];
+  wire issue_par = queue_par_q[queue_issue_q[QUEUE_IDX_W-1:0]];
   wire aw_go = (!aw_valid_q || aw_hs) && (queue_issue_q != queue_wr_q) &&
       (queue_out < DMA_WR_OUT_MAX[QUEUE_PTR_W-1:0]) && !abort_i;
 
   // beats pulled from the client into the data register, for bursts whose address is presented
   wire [LEN_W-1:0] send_len = queue_len_q[queue_send_q[QUEUE_IDX_W-1:0]];
   wire [QUEUE_PTR_W-1:0] queue_issued_last = queue_issue_q - 1'b1;
-  wire send_held = aw_stop && (queue_send_q == queue_issued_last);
+  wire send_held = aw_hide_q && (queue_send_q == queue_issued_last);
   wire send_clear = (queue_send_q == queue_issue_q) || send_held;
   wire send_free = !send_clear && (!w_valid_q || axi_wready_i);
   wire send_go = send_free && wd_valid_i;
@@ -182,9 +187,9 @@ module mnt_dma_wr #(
         queue_par_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_par;
       end
 
-      // unissued bursts are dropped under abort, and so is a withdrawn one
+      // unissued bursts are dropped under abort, and so is a hidden one
       if (abort_i) begin
-        queue_wr_q <= aw_stop ? queue_issued_last : queue_issue_q;
+        queue_wr_q <= aw_hide_q ? queue_issued_last : queue_issue_q;
         split_valid_q <= 1'b0;
       end else begin
         if (queue_push) begin
@@ -202,7 +207,7 @@ module mnt_dma_wr #(
 
       if (aw_go) begin
         queue_issue_q <= queue_issue_q + 1'b1;
-      end else if (abort_i && aw_stop) begin
+      end else if (abort_i && aw_hide_q) begin
         queue_issue_q <= queue_issued_last;
       end
       if (send_end) begin
@@ -226,21 +231,27 @@ module mnt_dma_wr #(
       aw_valid_q <= 1'b0;
       aw_addr_q  <= {ADDR_W{1'b0}};
       aw_len_q   <= {LEN_W{1'b0}};
-      aw_par_q   <= 1'b0;
-      aw_stop_q  <= 1'b0;
+      aw_par_q    <= 1'b0;
+      aw_hide_q   <= 1'b0;
+      aw_failed_q <= 1'b0;
     end else begin
       if (aw_go) begin
-        aw_valid_q <= 1'b1;
-        aw_addr_q  <= queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-        aw_len_q   <= issue_len;
-        aw_par_q   <= queue_par_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-      end else if (aw_hs || (abort_i && aw_stop)) begin
-        aw_valid_q <= 1'b0;
-      end
-      if (abort_i) begin
-        aw_stop_q <= 1'b0;
-      end else if (aw_bad) begin
-        aw_stop_q <= 1'b1;
+        aw_valid_q  <= 1'b1;
+        aw_addr_q   <= issue_addr;
+        aw_len_q    <= issue_len;
+        aw_par_q    <= issue_par;
+        aw_hide_q   <= issue_par != ^{issue_addr, issue_len};
+        aw_failed_q <= 1'b0;
+      end else begin
+        if (aw_hs || (abort_i && aw_hide_q)) begin
+          aw_valid_q <= 1'b0;
+        end
+        if (abort_i) begin
+          aw_hide_q <= 1'b0;
+        end
+        if (aw_bad) begin
+          aw_failed_q <= 1'b1;
+        end
       end
     end
   end
@@ -301,7 +312,7 @@ module mnt_dma_wr #(
   assign err_first_o = err_first;
   assign err_decerr_o = resp_head[0];
   assign err_addr_o = queue_addr_q[resp_idx];
-  assign check_fail_o = aw_bad && !aw_stop_q;
+  assign check_fail_o = aw_bad && !aw_failed_q;
 
   assign axi_awaddr_o = aw_addr_q;
   assign axi_awlen_o = {4'b0000, aw_len_q};
