@@ -362,10 +362,12 @@ module fv_dma_rd (
       helper_book: assert (5'(dut.out_cnt_q) + 5'(dut.ar_valid_q) + 5'(dut.skid_valid_q) <= 5'd8);
       helper_skid: assert (!dut.skid_valid_q || (dut.skid_addr_q[2:0] == 3'b000 &&
                            10'(dut.skid_addr_q[11:3]) + 10'(dut.skid_len_q) < 10'(PAGE_BEATS)));
-      helper_ar_par: assert (!dut.ar_valid_q || dut.ar_par_q == ^{dut.ar_addr_q, dut.ar_len_q});
-      helper_skid_par: assert (!dut.skid_valid_q || dut.skid_par_q == ^{dut.skid_addr_q, dut.skid_len_q});
-      helper_split_par: assert (!dut.split_valid_q || dut.split_par_q == ^{dut.split_page_q, dut.split_len_q});
-      helper_stop: assert (!dut.ar_stop_q);
+      helper_ar_par: assert (!dut.ar_valid_q || dut.ar_par_q == ^{dut.ar_addr_q, dut.ar_len_q, dut.ar_client_q});
+      helper_skid_par: assert (!dut.skid_valid_q ||
+                               dut.skid_par_q == ^{dut.skid_addr_q, dut.skid_len_q, dut.skid_client_q});
+      helper_split_par: assert (!dut.split_valid_q ||
+                                dut.split_par_q == ^{dut.split_page_q, dut.split_len_q, dut.split_client_q});
+      helper_hide: assert (!dut.ar_hide_q && !dut.ar_failed_q);
       helper_stage: assert (dut.rvalid_s1 == r_hs_q && (!r_hs_q || dut.rid_s1 == rid_q));
     end
   end
@@ -374,7 +376,7 @@ module fv_dma_rd (
     wire [9:0] hold_end = 10'(dut.hold_addr_q[c][8:0]) + 10'(dut.hold_len_q[c]);
     always_comb begin
       if (!init_q && dut.hold_valid_q[c])
-        helper_hold_par: assert (dut.hold_par_q[c] == ^{dut.hold_addr_q[c], dut.hold_len_q[c]});
+        helper_hold_par: assert (dut.hold_par_q[c] == ^{dut.hold_addr_q[c], dut.hold_len_q[c], 2'(c)});
     end
     wire [3:0] held = dut.hold_valid_q[c] ? 4'(1 + hold_end[9]) : 4'd0;
     wire [3:0] staged = 4'(dut.split_valid_q && dut.split_client_q == c) +

@@ -424,7 +424,7 @@ module fv_dma_wr (
       helper_abort: assert (!abort_q || (queue_unissued == 0 && !dut.split_valid_q));
       helper_aw_par: assert (!dut.aw_valid_q || dut.aw_par_q == ^{dut.aw_addr_q, dut.aw_len_q});
       helper_split_par: assert (!dut.split_valid_q || dut.split_par_q == ^{dut.split_page_q, dut.split_len_q});
-      helper_stop: assert (!dut.aw_stop_q);
+      helper_hide: assert (!dut.aw_hide_q && !dut.aw_failed_q);
       helper_err_wait: assert (dut.err_wait_q == err_run_q && (dut.resp_wr_q != dut.resp_rd_q ||
                                dut.err_wait_q == 0));
     end
