@@ -767,8 +767,9 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_RETRY
-  // one bit of a request queued in the dma, deposited once the request is there: a read client's
-  // held address or length, the second address of a read split, or an unissued write address
+  // one bit of a request in the dma, deposited once the request is there: a read client's held
+  // address or length, the second address of a read split, an unissued write address, or the read
+  // or write address register once its burst is on the bus
   task automatic dma_flip(int field, int bit_index, output logic [31:0] addr, output logic [3:0] len);
     int client;
     int slot;
@@ -796,14 +797,46 @@ module mnt_tb_inject #(
         tb.dut.u_dma.u_rd.split_page_q = addr[31:12];
 `endif
       end
-      default: begin
+      3: begin
         @(negedge tb.clk iff tb.dut.u_dma.u_wr.queue_wr_q !== tb.dut.u_dma.u_wr.queue_issue_q);
         slot = int'(tb.dut.u_dma.u_wr.queue_issue_q[3:0]);
         addr = tb.dut.u_dma.u_wr.queue_addr_q[slot] ^ (32'h1 << bit_index);
         len = tb.dut.u_dma.u_wr.queue_len_q[slot];
         tb.dut.u_dma.u_wr.queue_addr_q[slot] = addr;
       end
+      4: begin
+        dma_first_taken(0);
+        addr = tb.dut.u_dma.u_rd.ar_addr_q ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_rd.ar_len_q;
+`ifndef VERILATOR
+        tb.dut.u_dma.u_rd.ar_addr_q = addr;
+`endif
+      end
+      default: begin
+        dma_first_taken(1);
+        addr = tb.dut.u_dma.u_wr.aw_addr_q ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_wr.aw_len_q;
+`ifndef VERILATOR
+        tb.dut.u_dma.u_wr.aw_addr_q = addr;
+`endif
+      end
     endcase
+  endtask
+
+  // Waits for the negative edge in the first cycle of a burst that the slave takes at the next
+  // edge. A flip there is the only one the slave sees, so the bus stays legal.
+  task automatic dma_first_taken(bit write);
+    logic held;
+    logic valid;
+    logic ready;
+    held = 1'b1;
+    forever begin
+      @(negedge tb.clk);
+      valid = write ? tb.dut.u_dma.axi_awvalid_o : tb.dut.u_dma.axi_arvalid_o;
+      ready = write ? tb.dut.u_dma.axi_awready_i : tb.dut.u_dma.axi_arready_i;
+      if (valid === 1'b1 && ready === 1'b1 && !held) break;
+      held = valid && !ready;
+    end
   endtask
 
 endmodule

@@ -1499,6 +1499,11 @@ package mnt_tb_pkg;
     tb_time period = 10;
     int abort_slack = 8;
 
+    // a burst whose address an upset test flipped on the bus, which no layer owns
+    bit upset_armed;
+    bit [31:0] upset_addr;
+    int upset_bursts;
+
     function new(int n, mnt_mem mem, mnt_axi_mem axi);
       this.n   = n;
       this.mem = mem;
@@ -1539,10 +1544,18 @@ package mnt_tb_pkg;
       return "";
     endfunction
 
+    function bit upset_burst(mnt_axi_burst b);
+      if (!upset_armed || b.addr != upset_addr) return 0;
+      upset_bursts++;
+      mnt_report::note($sformatf("burst at the flipped address %h len %0d", b.addr, b.len));
+      return 1;
+    endfunction
+
     function void on_ar(mnt_axi_burst b);
       mnt_layer l;
       bit [31:0] a;
       int last;
+      if (upset_burst(b)) return;
       if (b.id == prm::CLIENT_DESC) begin
         a = b.addr & ~32'(prm::DESC_BYTES - 1);
         if (!by_desc.exists(a)) begin
@@ -1646,6 +1659,7 @@ package mnt_tb_pkg;
 
     function void on_aw(mnt_axi_burst b);
       bit [31:0] a;
+      if (upset_burst(b)) return;
       b.owner = cur;
       for (int i = 0; i <= b.len; i++) begin
         a = b.addr + i * n;
@@ -1690,6 +1704,7 @@ package mnt_tb_pkg;
       string diff;
       int wrong;
       a = beat.addr;
+      if (upset_armed && beat.burst.addr == upset_addr) return;
       if (!out_owner.exists(a)) begin
         if (beat.strb != 0)
           mnt_report::error($sformatf(
