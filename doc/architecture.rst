@@ -220,7 +220,9 @@ The write path has one beat buffer, which is in the output stage. A write reques
 
 The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error goes to the report port first, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. The DMA keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, except one that meets a write error at the end of its wait, and the command processor keeps the first.
 
-Every request carries a parity bit over its beat address and ``len`` from the client port through the holding registers, the split register, the address skid and the write queue. The parity of each part of a split is derived from the parity of the whole request, so a flipped field before the split still shows at the bus. The parity of ARADDR and ARLEN (AWADDR and AWLEN) is compared in every cycle that the address register is valid. A failing burst is withdrawn at once (ARVALID or AWVALID falls, which is the one break of the AXI handshake rule) and the DMA issues nothing more on that channel until the abort. A withdrawn write burst sends no beat, and under abort its entry is removed from the queue. The failure is reported once on ``dma_cmd_err_*`` with the internal code ``CODE_REQ_CHECK`` and the client, ahead of any bus error of that cycle, and the command processor treats it as a failed check of its own records.
+Every request carries a parity bit over its beat address and ``len`` from the client port through the holding registers, the split register, the address skid and the write queue. For reads the parity also covers the client index that becomes ARID. The parity of each part of a split is derived from the parity of the whole request, so a flipped field before the split still shows at the bus. The parity is checked as a burst enters the address register and again in every cycle that the register is valid.
+
+A burst that fails as it enters the register is hidden. ARVALID (AWVALID) stays low for it, the DMA issues nothing more on that channel, and under abort the burst is dropped. A hidden write burst sends no beat, and under abort its entry is removed from the queue. A burst that fails after its valid has been asserted stays presented, unchanged, until its handshake, and a write burst sends all its beats, because AXI does not allow a request to be withdrawn and the slave may already hold W beats of it. ARVALID and AWVALID are driven from flops, so a bit that flips in the address register during the first cycle of a burst reaches the bus and is handled as a failure after presentation. In both cases the failure is reported once on ``dma_cmd_err_*`` with the internal code ``CODE_REQ_CHECK`` and the client, ahead of any bus error of that cycle, and the command processor treats it as a failed check of its own records. The layer therefore ends UNCORRECTABLE with ``fault_o``, so a write to a wrong address is never silent.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -515,7 +515,7 @@ Requests that meet
    * - a read error response and a write error response in the same cycle
      - the layer ends with the read error's code (RD_SLVERR or RD_DECERR), LAYER_STATUS bits 10:8 give the read client, and ERR_ADDR the start address of the read burst
    * - a DMA request whose address or length fails its parity, in any cycle of the layer
-     - the request never completes its address handshake, the layer ends with code UNCORRECTABLE through the clean abort with ``fault_o`` and the record-check entry, and a bus error of the same cycle is not reported
+     - a request that fails before its valid is asserted is never presented. One that fails after it is presented completes on the bus with all its write beats, because AXI does not allow a request to be withdrawn. In both cases the layer ends with code UNCORRECTABLE through the clean abort with ``fault_o`` and the record-check entry, and a bus error of the same cycle is not reported
    * - a verdict that gives an error-log entry, taken in the cycle in which a failed drain re-check of another tile is reported
      - both entries are appended, the verdict's entry first
 
