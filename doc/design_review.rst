@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, and DR-41 from a review of the manuals.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, and DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals.
 
 .. list-table::
    :header-rows: 1
@@ -217,3 +217,8 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - Every configuration field is written with a parity bit for its group (12 bits in all), and the layer number that LAYER_STATUS and the error log report has one more. They are checked one cycle behind in every cycle while the layer runs. A failure is a record check of the command processor and ends the layer UNCORRECTABLE with ``fault_o`` and one CHECKER entry with syndrome bit 5. The position check holds the end address in 33 bits.
      - ``upset_cfg_n8``, ``upset_cfg_n32`` (one bit of each of the 29 configuration fields, of the parity and of the reported layer number flipped in its own layer while a tile of k-group 0 is fed). No test runs a weight blob that ends at 2^32
+   * - DR-42
+     - The clients' bound and position checks act before the DMA. A bit flipped in a queued read or write address or length, or in the second address that the DMA forms for a 4 KiB split, sends a wrong burst that every later check accepts, so a whole k-group can be written CLEAN and wrong.
+     - serious
+     - A parity bit follows every request from the DMA's client port through its queues and split logic (for reads it also covers ARID), the parity of each split part is derived from that of the request, and the address and length are checked as they enter the address register and in every cycle after. A burst that fails on entry is never presented. One that fails after it is presented completes on the bus, because AXI does not allow a request to be withdrawn. In both cases the layer ends UNCORRECTABLE with ``fault_o`` and a record-check entry, so a write to a wrong address is never silent.
+     - ``upset_dma_n8`` (known failure, one split flip finds no split), ``upset_dma_n32`` (held read address and length, the split's second address, an unissued write address, and the AR and AW address registers in the first cycle of a burst the slave takes), the proofs ``dma_rd`` and ``dma_wr``

@@ -911,4 +911,77 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_CFG
+
+  // one bit of a request in the dma, deposited once the request is there: a read client's held
+  // address or length, the second address of a read split, an unissued write address, or the read
+  // or write address register once its burst is on the bus
+  task automatic dma_flip(int field, int bit_index, output logic [31:0] addr, output logic [3:0] len);
+    int client;
+    int slot;
+    addr = '0;
+    len  = '0;
+    case (field)
+      0, 2: begin
+        @(negedge tb.clk iff (tb.dut.u_dma.u_rd.hold_valid_q[CLIENT_WGT] === 1'b1 ||
+                              tb.dut.u_dma.u_rd.hold_valid_q[CLIENT_ACT] === 1'b1));
+        client = tb.dut.u_dma.u_rd.hold_valid_q[CLIENT_WGT] ? CLIENT_WGT : CLIENT_ACT;
+        addr = {tb.dut.u_dma.u_rd.hold_addr_q[client], {LOG_N{1'b0}}};
+        len = tb.dut.u_dma.u_rd.hold_len_q[client];
+        if (field == 0) addr = addr ^ (32'h1 << bit_index);
+        else len = len ^ (4'h1 << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_dma.u_rd.hold_addr_q[client] = addr[31:LOG_N];
+        tb.dut.u_dma.u_rd.hold_len_q[client] = len;
+`endif
+      end
+      1: begin
+        @(negedge tb.clk iff tb.dut.u_dma.u_rd.split_valid_q === 1'b1);
+        addr = {tb.dut.u_dma.u_rd.split_page_q, 12'h000} ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_rd.split_len_q;
+`ifndef VERILATOR
+        tb.dut.u_dma.u_rd.split_page_q = addr[31:12];
+`endif
+      end
+      3: begin
+        @(negedge tb.clk iff tb.dut.u_dma.u_wr.queue_wr_q !== tb.dut.u_dma.u_wr.queue_issue_q);
+        slot = int'(tb.dut.u_dma.u_wr.queue_issue_q[3:0]);
+        addr = tb.dut.u_dma.u_wr.queue_addr_q[slot] ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_wr.queue_len_q[slot];
+        tb.dut.u_dma.u_wr.queue_addr_q[slot] = addr;
+      end
+      4: begin
+        dma_first_taken(0);
+        addr = tb.dut.u_dma.u_rd.ar_addr_q ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_rd.ar_len_q;
+`ifndef VERILATOR
+        tb.dut.u_dma.u_rd.ar_addr_q = addr;
+`endif
+      end
+      default: begin
+        dma_first_taken(1);
+        addr = tb.dut.u_dma.u_wr.aw_addr_q ^ (32'h1 << bit_index);
+        len = tb.dut.u_dma.u_wr.aw_len_q;
+`ifndef VERILATOR
+        tb.dut.u_dma.u_wr.aw_addr_q = addr;
+`endif
+      end
+    endcase
+  endtask
+
+  // Waits for the negative edge in the first cycle of a burst that the slave takes at the next
+  // edge. A flip there is the only one the slave sees, so the bus stays legal.
+  task automatic dma_first_taken(bit write);
+    logic held;
+    logic valid;
+    logic ready;
+    held = 1'b1;
+    forever begin
+      @(negedge tb.clk);
+      valid = write ? tb.dut.u_dma.axi_awvalid_o : tb.dut.u_dma.axi_arvalid_o;
+      ready = write ? tb.dut.u_dma.axi_awready_i : tb.dut.u_dma.axi_arready_i;
+      if (valid === 1'b1 && ready === 1'b1 && !held) break;
+      held = valid && !ready;
+    end
+  endtask
+
 endmodule
