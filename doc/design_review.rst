@@ -221,4 +221,4 @@ The architecture was reviewed before design work by readers who had only the req
      - The clients' bound and position checks act before the DMA. A bit flipped in a queued read or write address or length, or in the second address that the DMA forms for a 4 KiB split, sends a wrong burst that every later check accepts, so a whole k-group can be written CLEAN and wrong.
      - serious
      - A parity bit follows every request from the DMA's client port through its queues and split logic (for reads it also covers ARID), the parity of each split part is derived from that of the request, and the address and length are checked as they enter the address register and in every cycle after. A burst that fails on entry is never presented. One that fails after it is presented completes on the bus, because AXI does not allow a request to be withdrawn. In both cases the layer ends UNCORRECTABLE with ``fault_o`` and a record-check entry, so a write to a wrong address is never silent.
-     - ``upset_dma_n8`` (known failure, one split flip finds no split), ``upset_dma_n32`` (held read address and length, the split's second address, an unissued write address, and the AR and AW address registers in the first cycle of a burst the slave takes), the proofs ``dma_rd`` and ``dma_wr``
+     - ``upset_dma_n8``, ``upset_dma_n32`` (held read address and length, the split's second address, an unissued write address, and the AR and AW address registers in the first cycle of a burst the slave takes), the proofs ``dma_rd`` and ``dma_wr``

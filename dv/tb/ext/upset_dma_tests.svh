@@ -17,7 +17,7 @@
       endcase
     endfunction
 
-    task dma_upset_one(int field, int index);
+    task dma_upset_one(int field, int index, bit last_try, output bit made);
       mnt_layer l;
       mnt_free_model m;
       bit [127:0] expect_log[$];
@@ -63,8 +63,14 @@
       if (hung) fault_settle();
       mon.upset_mode = 0;
       if (hung) return;
-      mnt_report::check(flipped, $sformatf("%s: %s flip was planned and never made", l.name,
-                                           dma_field_name(field)));
+      // a layer without a 4 KiB split leaves the split flip unmade, and the next layer tries again
+      made = flipped;
+      if (!flipped && !last_try)
+        mnt_report::note($sformatf("%s: no %s to flip, another layer follows", l.name,
+                                   dma_field_name(field)));
+      else
+        mnt_report::check(flipped, $sformatf("%s: %s flip was planned and never made", l.name,
+                                             dma_field_name(field)));
       if (flipped) expect_log.push_back(sched_entry(l));
       mnt_report::check(code == (flipped ? CODE_UNCORRECTABLE : CODE_OK), $sformatf(
                         "%s: %s ended %s", l.name, flipped ? text : "no upset", code_name(code)));
@@ -87,7 +93,13 @@
       layers = n == 8 ? 3 : 1;
       void'($value$plusargs("UPSET_LAYERS=%d", layers));
       for (int field = 0; field < DMA_FIELDS; field++)
-        for (int i = 0; i < layers; i++) dma_upset_one(field, i);
+        for (int i = 0; i < layers; i++) begin
+          bit made;
+          for (int attempt = 0; attempt < 4; attempt++) begin
+            dma_upset_one(field, i, attempt == 3, made);
+            if (made || hung) break;
+          end
+        end
       mnt_report::note("dma upsets: field, uncorrectable, ok");
       for (int field = 0; field < DMA_FIELDS; field++)
         mnt_report::note($sformatf("  %-14s %4d %4d", dma_field_name(field), dma_outcomes[field][0],

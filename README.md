@@ -94,7 +94,6 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 
 ## Known issues
 
-- `upset_dma_n8` fails: in one of its three layers planned for a flip of the read split's second address, no read crosses a 4 KiB boundary before the layer ends, so the flip is never made. The layers of that field do not yet guarantee a split read.
 - Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
 - Most single upsets of control state that are caught now end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor, and many flips of the feeder's tile-last or pass-first flag. This costs availability, not correctness.
 - Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more held a pixel-index bit of the first accumulator lane and two the accumulator's drain bank select. The checksum lane now takes its sideband from the array's check point and has a drain bank select of its own, so these faults fail the drain re-check (`fault_hold_pixel`, `fault_hold_bank`), but the figures above were measured before that change and `make faultsim` has not been run again. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
