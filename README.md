@@ -100,7 +100,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
-- In `upset_cfg_n32` (known) a flip of W_IN from 20 to 52 is caught by the configuration parity, but before the abort the feeder reads scratchpad words that were never written. In the simulator their unknown values reach the array's fault output, the array never reports idle and the layer does not end. Whether the array's idle logic can hang on arbitrary stored values in silicon has not been examined. The other 29 fields of that test and all 30 at N = 8 end UNCORRECTABLE with the expected entry and no wrong byte.
+- In `upset_cfg_n32` (known) a flip of W_IN from 20 to 52 is caught by the configuration parity, but before the abort the feeder reads scratchpad words that were never written. In the four-state simulator their unknown values reach the array's fault output, the array never reports idle and the layer does not end. The same test with every register and memory started from random two-state values (`upset_cfg_n32_rs`) passes, W_IN flip included, so the hang is shown only for unknown values, which silicon does not hold.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
 - The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and several blocks meet hold at BC by 4 to 10 ps.
 - Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
