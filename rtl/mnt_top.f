@@ -35,6 +35,7 @@ rtl/array/mnt_array.v
 rtl/array/mnt_array_cell.v
 rtl/array/mnt_array_ck_cell.v
 rtl/array/mnt_array_exit.v
+rtl/array/mnt_array_seq.v
 rtl/array/mnt_array_side.v
 rtl/array/mnt_array_tag.v
 rtl/acc/mnt_acc.v

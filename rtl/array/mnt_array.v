@@ -317,6 +317,28 @@ module mnt_array #(
   wire chk_bank;
   wire exit_idle;
   wire side_idle;
+  wire [2:0] seq_rec;
+  wire [2:0] copy_rec;
+  wire copy_split;
+
+  // second copy of the pass-sequence check, kept in its own module so that synthesis cannot
+  // share its input gates with the first copy
+  mnt_array_seq #(
+      .N(N)
+  ) u_seq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .layer_start_i  (cmd_layer_start_i),
+      .passes_i       (cmd_cfg_passes_i),
+      .feed_i         (cmd_arr_bank_feed_i),
+      .in_valid_i     (act_arr_valid_i),
+      .in_first_i     (act_arr_pass_first_i),
+      .in_tile_first_i(act_arr_tile_first_i),
+      .in_bank_i      (act_arr_bank_i),
+      .side_rec_i     (seq_rec),
+      .rec_o          (copy_rec),
+      .split_o        (copy_split)
+  );
 
   // the exit total of a pixel leaves the column adder one cycle behind the last row
   mnt_array_side #(
@@ -333,6 +355,9 @@ module mnt_array #(
       .in_tile_last_i   (act_arr_tile_last_i),
       .in_bank_i        (act_arr_bank_i),
       .in_tag_i         (act_arr_tag_i),
+      .copy_rec_i       (copy_rec),
+      .copy_split_i     (copy_split),
+      .seq_rec_o        (seq_rec),
       .head_valid_i     (side_valid[ARR_OUT_LAT]),
       .head_first_i     (side_first[ARR_OUT_LAT]),
       .head_bank_i      (side_bank[ARR_OUT_LAT]),

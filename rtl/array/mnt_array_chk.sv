@@ -308,7 +308,8 @@ bind mnt_array mnt_array_chk #(
     .exit_lost            (u_exit.lost),
     .exit_full            (u_exit.full),
     .arr_idle_o           (arr_idle_o),
-    .seq_bad              (u_side.pass_start && (u_side.seq_bad || u_side.seq_split)),
+    .seq_bad              ((u_side.pass_start && u_side.seq_bad) ||
+                           (u_seq.pass_start && u_seq.left_rec != u_seq.side_rec_i)),
     .head_unowned         (u_side.head_valid_i && !u_side.feed_q[u_side.head_bank_i]),
     .record_ok            (&u_side.line_ok && u_side.wr_ok),
     .record_write         (u_side.pass_start),

@@ -15,6 +15,10 @@ module mnt_array_side #(
     input wire       in_bank_i,
     input wire [1:0] in_tag_i,
 
+    input  wire [2:0] copy_rec_i,
+    input  wire       copy_split_i,
+    output wire [2:0] seq_rec_o,
+
     input  wire head_valid_i,
     input  wire head_first_i,
     input  wire head_bank_i,
@@ -99,14 +103,6 @@ module mnt_array_side #(
   reg [1:0] used_q;
   reg seq_bad_s1;
 
-  // second copy of the sequence check, counting down
-  reg left_open_q;
-  reg left_bank_q;
-  reg left_reject_q;
-  reg [PASS_W-1:0] left_count_q;
-  reg [1:0] left_unfed_q;
-  reg [1:0] left_used_q;
-
   wire pass_start = in_valid_i && in_first_i;
   wire seq_ok = (^{seq_open_q, seq_bank_q, seq_reject_q, seq_count_q}) == seq_par_q;
   wire seq_first = !seq_open_q || !seq_ok;
@@ -125,17 +121,9 @@ module mnt_array_side #(
   wire seq_stray = seq_first && !in_tile_first_i;
   wire seq_close = seq_last && !seq_stray;
 
-  wire left_first = !left_open_q;
-  wire [PASS_W-1:0] left_base = left_first ? passes_i : left_count_q;
-  wire [PASS_W-1:0] left_count = left_base - 1'b1;
-  wire left_last = left_count == {PASS_W{1'b0}};
-  wire left_bank = left_first ? in_bank_i : left_bank_q;
-  wire left_owned = !left_unfed_q[in_bank_i] && !left_used_q[in_bank_i];
-  wire left_reject = left_first ? !left_owned : left_reject_q;
-  wire left_stray = left_first && !in_tile_first_i;
-  wire left_close = left_last && !left_stray;
-  wire [2:0] left_rec = {left_bank, left_first, left_close && !left_reject};
-  wire seq_split = left_rec != {seq_bank, seq_first, seq_close && !reject};
+  wire [2:0] seq_rec = {seq_bank, seq_first, seq_close && !reject};
+
+  assign seq_rec_o = seq_rec;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,7 +138,7 @@ module mnt_array_side #(
     end else begin
       feed_q <= feed_i;
       used_q <= used_q & feed_q;
-      seq_bad_s1 <= pass_start && (seq_bad || seq_split);
+      seq_bad_s1 <= pass_start && seq_bad;
       if (layer_start_i) begin
         seq_open_q <= 1'b0;
         seq_bank_q <= 1'b0;
@@ -170,39 +158,11 @@ module mnt_array_side #(
     end
   end
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_open_q   <= 1'b0;
-      left_bank_q   <= 1'b0;
-      left_reject_q <= 1'b0;
-      left_count_q  <= {PASS_W{1'b0}};
-      left_unfed_q  <= 2'b11;
-      left_used_q   <= 2'b00;
-    end else begin
-      left_unfed_q <= ~feed_i;
-      left_used_q  <= left_used_q & ~left_unfed_q;
-      if (layer_start_i) begin
-        left_open_q   <= 1'b0;
-        left_bank_q   <= 1'b0;
-        left_reject_q <= 1'b0;
-        left_count_q  <= {PASS_W{1'b0}};
-      end else if (pass_start) begin
-        left_open_q   <= !left_close && !left_stray;
-        left_bank_q   <= left_bank;
-        left_reject_q <= left_reject;
-        left_count_q  <= left_count;
-        if (left_first && !left_stray) begin
-          left_used_q[in_bank_i] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // pass records, written at the first pixel in with the flags the pass should carry
   wire [IDX_W-1:0] next_ptr = wr_ptr_q + 1'b1;
   wire [IDX_W-1:0] in_idx = pass_start ? next_ptr : wr_ptr_q;
   // a tile whose first pass named a bank it may not use has no end, because its bank is unknown
-  wire [REC_PAR-1:0] in_rec = {seq_bad, seq_bank, seq_first, seq_close && !reject, in_tag_i};
+  wire [REC_PAR-1:0] in_rec = {seq_bad, seq_rec, in_tag_i};
   wire wr_ok = (^wr_ptr_q) == wr_par_q;
 
   // entries reset with copies that differ, so an entry that was never written is not trusted
@@ -211,7 +171,7 @@ module mnt_array_side #(
       if (!rst_ni) begin
         rec_q[i] <= {3'b001, {(REC_W - 3) {1'b0}}};
       end else if (pass_start && next_ptr == i) begin
-        rec_q[i] <= {left_rec, ^in_rec, in_rec};
+        rec_q[i] <= {copy_rec_i, ^in_rec, in_rec};
       end
     end
   end
@@ -299,8 +259,10 @@ module mnt_array_side #(
       end
       end_valid_s1 <= end_now;
       end_bank_s1 <= end_bank;
-      err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok || seq_bad_s1;
-      err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok || seq_bad_s1;
+      err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok || seq_bad_s1 ||
+          copy_split_i;
+      err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok || seq_bad_s1 ||
+          copy_split_i;
     end
   end
 
