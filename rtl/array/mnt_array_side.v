@@ -62,7 +62,8 @@ module mnt_array_side #(
   // records live from the first pixel in to the last pixel checked
   localparam integer DEPTH = 1 << $clog2((DELAY - 1) / PASS_MIN_PERIOD + 2);
   localparam integer IDX_W = $clog2(DEPTH);
-  localparam integer REC_W = 10;
+  localparam integer REC_STAMP = 10;
+  localparam integer REC_W = REC_STAMP + IDX_W + 1;
   localparam integer REC_PAR = 6;
   localparam integer REC_BAD = 5;
   localparam integer REC_BANK = 4;
@@ -75,9 +76,11 @@ module mnt_array_side #(
   reg [DELAY-1:0] exp_valid_q;
   reg [DELAY-1:0] exp_first_q;
   reg [DELAY*IDX_W-1:0] exp_idx_q;
+  reg [DELAY-1:0] exp_lap_q;
   reg [DELAY-1:0] exp_par_q;
   reg [REC_W-1:0] rec_q[0:DEPTH-1];
   reg [IDX_W-1:0] wr_ptr_q;
+  reg wr_lap_q;
   reg wr_par_q;
   reg [PIX_W-1:0] pixel_q;
   reg end_valid_s1;
@@ -88,7 +91,7 @@ module mnt_array_side #(
 
   generate
     for (i = 0; i < DELAY; i = i + 1) begin : g_line
-      assign line_ok[i] = !(^{exp_par_q[i], exp_valid_q[i], exp_first_q[i],
+      assign line_ok[i] = !(^{exp_par_q[i], exp_valid_q[i], exp_first_q[i], exp_lap_q[i],
                               exp_idx_q[i*IDX_W+:IDX_W]});
     end
   endgenerate
@@ -161,17 +164,21 @@ module mnt_array_side #(
   // pass records, written at the first pixel in with the flags the pass should carry
   wire [IDX_W-1:0] next_ptr = wr_ptr_q + 1'b1;
   wire [IDX_W-1:0] in_idx = pass_start ? next_ptr : wr_ptr_q;
+  wire next_lap = wr_lap_q ^ (&wr_ptr_q);
+  wire in_lap = pass_start ? next_lap : wr_lap_q;
   // a tile whose first pass named a bank it may not use has no end, because its bank is unknown
   wire [REC_PAR-1:0] in_rec = {seq_bad, seq_rec, in_tag_i};
-  wire wr_ok = (^wr_ptr_q) == wr_par_q;
+  wire wr_ok = (^{wr_lap_q, wr_ptr_q}) == wr_par_q;
 
-  // entries reset with copies that differ, so an entry that was never written is not trusted
+  // entries reset with copies that differ, so an entry that was never written is not trusted.
+  // An entry also keeps the index and lap it was written for, because the pass tag repeats after
+  // as many passes as there are entries and cannot tell a lost or misplaced write.
   for (i = 0; i < DEPTH; i = i + 1) begin : g_rec
     always @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rec_q[i] <= {3'b001, {(REC_W - 3) {1'b0}}};
+        rec_q[i] <= {{(REC_W - REC_STAMP) {1'b0}}, 3'b001, {REC_COPY{1'b0}}};
       end else if (pass_start && next_ptr == i) begin
-        rec_q[i] <= {copy_rec_i, ^in_rec, in_rec};
+        rec_q[i] <= {next_lap, next_ptr, copy_rec_i, ^in_rec, in_rec};
       end
     end
   end
@@ -181,7 +188,8 @@ module mnt_array_side #(
   wire head_first = exp_first_q[HEAD-1];
   wire [REC_W-1:0] head_rec = rec_q[exp_idx_q[(HEAD-1)*IDX_W+:IDX_W]];
   wire head_rec_ok = !(^head_rec[REC_PAR:0]) &&
-      (head_rec[REC_W-1:REC_COPY] == head_rec[REC_BANK:REC_TILE_LAST]);
+      (head_rec[REC_STAMP-1:REC_COPY] == head_rec[REC_BANK:REC_TILE_LAST]) &&
+      (head_rec[REC_W-1:REC_STAMP] == {exp_lap_q[HEAD-1], exp_idx_q[(HEAD-1)*IDX_W+:IDX_W]});
   wire head_ok = head_valid && line_ok[HEAD-1] && head_rec_ok && (head_first_i == head_first) &&
       (head_bank_i == head_rec[REC_BANK]) && !head_rec[REC_BAD] && feed_q[head_bank_i];
   wire head_drop = head_valid_i && !head_ok;
@@ -203,7 +211,8 @@ module mnt_array_side #(
   wire exp_last = exp_valid && (!exp_valid_q[DELAY-2] || exp_first_q[DELAY-2]);
   wire [PIX_W-1:0] exp_pixel = exp_first ? {PIX_W{1'b0}} : pixel_q;
   wire [REC_W-1:0] rec = rec_q[exp_idx_q[(DELAY-1)*IDX_W+:IDX_W]];
-  wire rec_ok = !(^rec[REC_PAR:0]) && (rec[REC_W-1:REC_COPY] == rec[REC_BANK:REC_TILE_LAST]);
+  wire rec_ok = !(^rec[REC_PAR:0]) && (rec[REC_STAMP-1:REC_COPY] == rec[REC_BANK:REC_TILE_LAST]) &&
+      (rec[REC_W-1:REC_STAMP] == {exp_lap_q[DELAY-1], exp_idx_q[(DELAY-1)*IDX_W+:IDX_W]});
   wire rec_bank = rec[REC_BANK];
   wire [REC_BANK:0] chk_rec = {chk_bank_i, chk_tile_first_i, chk_tile_last_i, chk_tag_i};
   wire sound = line_ok[DELAY-1] && (!exp_valid || rec_ok);
@@ -234,8 +243,10 @@ module mnt_array_side #(
       exp_valid_q <= {DELAY{1'b0}};
       exp_first_q <= {DELAY{1'b0}};
       exp_idx_q <= {(DELAY * IDX_W) {1'b0}};
+      exp_lap_q <= {DELAY{1'b0}};
       exp_par_q <= {DELAY{1'b0}};
       wr_ptr_q <= {IDX_W{1'b0}};
+      wr_lap_q <= 1'b0;
       wr_par_q <= 1'b0;
       pixel_q <= {PIX_W{1'b0}};
       end_valid_s1 <= 1'b0;
@@ -245,14 +256,16 @@ module mnt_array_side #(
       exp_valid_q <= {exp_valid_q[DELAY-2:0], in_valid_i};
       exp_first_q <= {exp_first_q[DELAY-2:0], in_valid_i && in_first_i};
       exp_idx_q   <= {exp_idx_q[(DELAY-1)*IDX_W-1:0], in_idx};
-      exp_par_q   <= {exp_par_q[DELAY-2:0], ^{in_valid_i, pass_start, in_idx}};
+      exp_lap_q   <= {exp_lap_q[DELAY-2:0], in_lap};
+      exp_par_q   <= {exp_par_q[DELAY-2:0], ^{in_valid_i, pass_start, in_lap, in_idx}};
       // with no pixel in flight any pointer value serves, so a failed parity is taken back and
       // the report does not keep the array busy under abort
       if (pass_start) begin
         wr_ptr_q <= next_ptr;
-        wr_par_q <= ^next_ptr;
+        wr_lap_q <= next_lap;
+        wr_par_q <= ^{next_lap, next_ptr};
       end else if (!(|exp_valid_q)) begin
-        wr_par_q <= ^wr_ptr_q;
+        wr_par_q <= ^{wr_lap_q, wr_ptr_q};
       end
       if (exp_valid) begin
         pixel_q <= exp_pixel + 1'b1;
