@@ -254,8 +254,8 @@ Cell (r, k) copies its shadow weight into its active weight at the end of cycle 
 
 The sideband travels through the array in a delay line next to the data. The array also keeps its own record of every pass, taken at its input, and uses it wherever a lost flag would do lasting harm. The record has two parts:
 
-* A record entry per pass, written at the pass's first pixel into one of a few entries in turn. It holds the bank and the tile-first and tile-last flags that the pass should carry by the sequence check below, a drop bit, the pass tag and a parity bit, and the bank and the two flags once more as the second copy of the sequence check gives them.
-* A second delay line, in which every pixel carries its valid and pass-first flags, the index of its pass's entry and a parity bit over the three. A pixel therefore finds its own entry without a read pointer.
+* A record entry per pass, written at the pass's first pixel into one of a few entries in turn. It holds the bank and the tile-first and tile-last flags that the pass should carry by the sequence check below, a drop bit, the pass tag and a parity bit, the bank and the two flags once more as the second copy of the sequence check gives them, and the index and lap of the write pointer it was written for.
+* A second delay line, in which every pixel carries its valid and pass-first flags, the index and lap of its pass's entry and a parity bit over them. A pixel therefore finds its own entry without a read pointer.
 
 The record is taken from the feeder's own sideband, so it cannot see an upset of the feeder's flags. The array therefore checks the sequence of passes at its input against its own count of the open tile, which it keeps with the tile's bank under a parity bit and clears at a layer start. At every pass start it expects the following:
 
@@ -266,7 +266,7 @@ The record is taken from the feeder's own sideband, so it cannot see an upset of
 
 A pass that breaks one of these rules, and every later pass of a tile whose first pass named a bank it may not use, has its drop bit set. Its values never leave the array, and a sideband fault of both banks is reported in the cycle after its first pixel. The count advances as the sequence requires and not as the flags claim, so one wrong flag costs only its own pass and the tile still ends on its pass P, with its own bank. A pass that should start a tile but does not claim to leaves the count closed, so the count realigns at the next tile's first pass. A parity failure of the count is treated as a closed count, and the pass that finds it is dropped and reported. A retried tile is fed like any other tile, with its own first and last passes.
 
-The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. A record entry is sound only when its parity holds and both copies gave it the same bank and flags, and a pass on which the copies differ is also reported as a sideband fault of both banks. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
+The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. It is a module of its own (``mnt_array_seq``) that forms its own pass start and decodes ``cmd_cfg_passes`` and ``cmd_layer_start`` by itself, because synthesis keeps the hierarchy and therefore cannot share an input gate between the two copies. A record entry is sound only when its parity holds and both copies gave it the same bank and flags, and a pass on which the copies differ is also reported as a sideband fault of both banks. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
 
 A single upset can corrupt the record or the travelling sideband, never both. Wherever the record is read, a part that is not sound is replaced by the travelling flags, and the case is reported as a sideband fault.
 
@@ -275,6 +275,7 @@ A single upset can corrupt the record or the travelling sideband, never both. Wh
 * The exit totals follow the valid pixels and pass boundaries of the record, so they stay paired with the feeder's pass totals after a sideband upset.
 * The end of every tile is taken from the record. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``. While the record of the pixel or of the pixel after it is not sound, or the pixel's record holds another pass tag than the travelling sideband, the end and its bank are taken from the travelling sideband. An upset of the record and a record read through a wrong index therefore neither lose the end of a tile nor add one.
 * A parity failure of the entry write pointer is reported as a sideband fault of both banks.
+* An entry is sound only where the index and lap it holds equal those that the pixel carries. The pass tag repeats every four passes and an entry is rewritten every four passes at N = 8 and every eight at N = 32, so without this a lost write or a write to the wrong entry would leave a record of an earlier pass with the same tag.
 
 The entries are sized for the passes that can be in flight between the array input and the check point, and a record is rewritten only after the last pixel that names it has been checked.
 
