@@ -222,3 +222,33 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - A parity bit follows every request from the DMA's client port through its queues and split logic (for reads it also covers ARID), the parity of each split part is derived from that of the request, and the address and length are checked as they enter the address register and in every cycle after. A burst that fails on entry is never presented. One that fails after it is presented completes on the bus, because AXI does not allow a request to be withdrawn. In both cases the layer ends UNCORRECTABLE with ``fault_o`` and a record-check entry, so a write to a wrong address is never silent.
      - ``upset_dma_n8``, ``upset_dma_n32`` (held read address and length, the split's second address, an unissued write address, and the AR and AW address registers in the first cycle of a burst the slave takes), the proofs ``dma_rd`` and ``dma_wr``
+   * - DR-43
+     - The feeder's report that a tile's last pixel was presented (``act_cmd_tile_fed``) is lost, or its bank bit flips, while the sideband, the array's record and the data are sound. The tile bound of its bank is not armed, so the tile's verdict, CLEAN or CHECKER, is refused and the layer ends UNCORRECTABLE after the first failure instead of a retry.
+     - minor
+     - None yet. No wrong byte is written and ``fault_o`` rises, so the cost is availability. Arming the bound from either the feeder's report or the array's tile end would let one of the two be lost.
+     - ``upset_feed_n8``, ``upset_feed_n8_s2``, ``upset_feed_n32`` (flips of the feeder's flags, among them lost tile-last reports, end correct, retried or UNCORRECTABLE)
+   * - DR-44
+     - A bit of the second copy of the array's pass-sequence check (its count of passes left) flips in mid-tile. The copies then disagree at the tile's last pass, and if the second copy does not realign it keeps disagreeing through the next tile and the retry of the first, so one upset fails the same tile twice.
+     - minor
+     - The second copy sits in a module of its own (``mnt_array_seq``) and closes on any pass where the copies differ, so it opens again at the next first pass and an upset of its count fails the open tile alone.
+     - not covered yet: no test flips the second copy's count
+   * - DR-45
+     - The bank bit of a pixel flips in the array's sideband line after the head check and before the check point. The check point reports a sideband fault of the right bank, but the checksum lane, which takes its bank and pixel from the check point, adds the pixel's checksum into the other bank, which may hold a tile that is being drained, and that tile then fails its drain re-check.
+     - minor
+     - None yet. The tile being drained fails its re-check and is retried, or the layer ends UNCORRECTABLE if it was already a retry, so no wrong byte is written. Taking the checksum lane's bank from the pass record where it is sound would confine the fault to its own tile.
+     - not covered yet: no test flips a bank bit between the head and the check point while the other bank drains
+   * - DR-46
+     - The drain bank select of the checksum word was kept apart from the data lanes' select only by a reset that the other lacked, and synthesis may legally merge two registers that hold the same value. A merged select would return another bank's consistent words.
+     - minor
+     - Both selects are reset, and every synthesis script keeps equal registers apart, which also protects the other copies of the check logic. The fault-simulation netlist of the accumulator holds both registers.
+     - ``fault_hold_bank_n8``, ``fault_hold_bank_n32``, ``make faultsim``
+   * - DR-47
+     - An error response is acted on two cycles after its handshake. A passed bound, a second failure or a record check one or two cycles after the handshake, an error on a layer's last response and the rise of STATUS.ABORTING had no stated outcome.
+     - minor
+     - The interface specification gives when each cause is acted on, their order in a tie, the outcomes by handshake cycle, that a layer never ends before a received error is acted on, and when ABORTING rises.
+     - ``meet_bus_check_n8``, ``meet_last_err_n8``, ``meet_last_err_n32``, ``upset_meet_bus_n8``. A second failing verdict against an error response is not tested
+   * - DR-48
+     - A record check that fails while a clean abort is under way, a pass record whose parity holds but whose two sequence copies differ (described both as replaced by the travelling flags and as dropped), and a weight blob that ends at 2^32 had no rule or a conflicting one.
+     - minor
+     - Records are not checked while a layer aborts or between layers. A record that is not sound never lets a value through, and the travelling sideband stands in only for tile ends and for the bank a fault is charged to. The weight loader's position check computes the end of a load one bit wider, so a blob that ends at 2^32 is read whole.
+     - ``meet_bus_check_n8`` (a bank state flipped between layers)

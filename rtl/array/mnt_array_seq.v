@@ -64,7 +64,9 @@ module mnt_array_seq #(
         left_reject_q <= 1'b0;
         left_count_q  <= {PASS_W{1'b0}};
       end else if (pass_start) begin
-        left_open_q   <= !left_close && !left_stray;
+        // a pass on which the copies differ closes this copy, so an upset of its count fails the
+        // open tile alone and the copy opens again at the next first pass
+        left_open_q   <= !left_close && !left_stray && (left_rec == side_rec_i);
         left_bank_q   <= left_bank;
         left_reject_q <= left_reject;
         left_count_q  <= left_count;
