@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, and DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals, and DR-49 from a reading of the output path.
 
 .. list-table::
    :header-rows: 1
@@ -252,3 +252,8 @@ The architecture was reviewed before design work by readers who had only the req
      - minor
      - Records are not checked while a layer aborts or between layers. A record that is not sound never lets a value through, and the travelling sideband stands in only for tile ends and for the bank a fault is charged to. The weight loader's position check computes the end of a load one bit wider, so a blob that ends at 2^32 is read whole.
      - ``meet_bus_check_n8`` (a bank state flipped between layers)
+   * - DR-49
+     - A bit of a per-channel parameter in the output stage, of a requantized byte in its pipeline, of a beat in its write buffer or of the DMA's write data register flips after the drain re-check. The byte is written wrong and no check sees it, because every check of the engine is taken on the accumulators.
+     - serious
+     - None yet. A parity over each buffered beat from the requantization to the W channel, and over the parameters from their load, would detect it. The README lists it as known data corruption.
+     - not covered yet: no test flips the output path after the re-check
