@@ -700,8 +700,9 @@ module fv_cmd_sched (
       helper_stall: assert (4'(dut.u_bound.stall_count_q) == stall_run_q && stall_run_q < 4'(STALL_LIMIT) &&
                             dut.u_bound.live_q == started_q);
       helper_log_owed: assert (dut.u_bank.tmo_wait_q == log_owed_q);
-      helper_bound_age: assert (bound_age_q == 0 || abort_q || bound_age_q == 2'd1);
-      helper_older: assert (!(&tile_armed_q) || dut.u_bound.tile_older_q == tile_older_q);
+      helper_bound_age: assert (bound_age_q == 0 || (bound_age_q == 2'd1 ? fail_q : abort_q));
+      helper_log_age: assert (!log_owed_q || bound_age_q != 0);
+      helper_older: assert (abort_q || dut.u_bound.tile_older_q == tile_older_q);
       helper_accept: assert (!(seen_q && !abort_q) || dut.u_bank.vrd_accept_s1);
       helper_parity: assert (dut.u_bank.bank_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
                              dut.u_bank.bank_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
