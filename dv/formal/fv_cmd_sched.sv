@@ -577,6 +577,7 @@ module fv_cmd_sched (
     if (!init_q) begin
       helper_seen: assert (seen_q == dut.u_bank.vrd_valid_s1 && (!seen_q || (seen_bank_q == dut.u_bank.vrd_bank_s1 &&
                            seen_kind_q == dut.u_bank.vrd_kind_s1)));
+      helper_seen_kind: assert (seen_kind_q <= 3'd5);
       helper_feed_distinct: assert (feed_cnt_q != 2 || feed_bank_q[0] != feed_bank_q[1]);
       helper_out_distinct: assert (out_live != 3'd2 || out_bank_q[out_free_q] != out_bank_q[3'(out_free_q + 3'd1)]);
       helper_seen_fed: assert (!seen_q || owner_q[seen_bank_q] == FEED);
@@ -587,6 +588,18 @@ module fv_cmd_sched (
       helper_counts: assert (feed_cnt_q <= 2 && out_live <= 3'd2 && 3'(out_wr_q - out_done_q) <= 3'd4 &&
                              4'(3'(out_free_q - out_done_q)) + 4'(out_live) == 4'(3'(out_wr_q - out_done_q)));
       helper_run: assert (dut.u_sched.run_q == started_q && (!abort_q || abort_i));
+
+      // the layer starts from the reset state
+      helper_start: assert (started_q || (owner_q[0] == FREE && owner_q[1] == FREE && !job_valid && !drain_valid &&
+                            !job_valid_q && !drain_valid_q && !vrd_valid_q && !seen_q && feed_cnt_q == 0 &&
+                            !dut.u_bank.drain_wait_q && !dut.u_bank.tmo_wait_q && !dut.u_bank.check_seen_q &&
+                            !dut.u_bank.complete_s1 && !dut.u_bank.complete_s2 && !dut.u_sched.check_fault_q &&
+                            out_wr_q == 0 && out_free_q == 0 && out_done_q == 0 && fault_q == 0 &&
+                            done_stage_q == 0 && retry_cnt_q == 0 && retry_wr_q == 0 && retry_rd_q == 0 &&
+                            retry_wait_q == 0 && tile_armed_q == 0 && tile_expired_q == 0 && !stall_due_q &&
+                            stall_run_q == 0 && !log_owed_q && bound_age_q == 0 && !fail_q && !abort_q &&
+                            wgt_open_q == 0 && param_open_q == 0 && g_group[0].written_ref_q == 0 &&
+                            g_group[1].written_ref_q == 0 && g_group[2].written_ref_q == 0));
     end
   end
 
@@ -598,6 +611,7 @@ module fv_cmd_sched (
   wire [68:0] retry_head_entry = dut.u_bank.u_retry.u_retry_ram.rdata_q;
   wire [70:0] done_entry = dut.u_bank.u_retry.u_drain_ram.rdata_q;
   wire [2:0] out_used = out_wr_q - out_done_q;
+  wire [70:0] read_word = dut.u_bank.u_retry.u_drain_ram.mem[fault_slot_q[0]];
 
   function automatic logic same_tile(input logic [67:0] entry, input logic [8:0] group, input logic [9:0] oy,
                                      input logic [9:0] ox, input logic [6:0] pixels);
@@ -659,6 +673,9 @@ module fv_cmd_sched (
       helper_done_entry: assert (!done_stage_q[1] || (same_tile(done_entry[67:0], out_group_q[fault_slot],
                                  out_oy_q[fault_slot], out_ox_q[fault_slot], out_pixels_q[fault_slot]) &&
                                  done_entry[69] == out_retry_q[fault_slot]));
+      helper_read_entry: assert (!done_stage_q[0] || (same_tile(read_word[67:0], out_group_q[fault_slot_q[0]],
+                                 out_oy_q[fault_slot_q[0]], out_ox_q[fault_slot_q[0]], out_pixels_q[fault_slot_q[0]]) &&
+                                 read_word[69] == out_retry_q[fault_slot_q[0]] && !(^read_word)));
       helper_done_slots: assert (fault_slot_q[0] == 3'(out_done_q - 3'(done_stage_q[0])) &&
                                  fault_slot_q[1] == 3'(fault_slot_q[0] - 3'(done_stage_q[1])));
       helper_alive: assert (5'(retry_cnt_q) + 5'(owner_q[0] == FEED || owner_q[0] == KEPT) +
@@ -700,8 +717,10 @@ module fv_cmd_sched (
       helper_stall: assert (4'(dut.u_bound.stall_count_q) == stall_run_q && stall_run_q < 4'(STALL_LIMIT) &&
                             dut.u_bound.live_q == started_q);
       helper_log_owed: assert (dut.u_bank.tmo_wait_q == log_owed_q);
-      helper_bound_age: assert (bound_age_q == 0 || (bound_age_q == 2'd1 ? fail_q : abort_q));
+      helper_bound_age: assert (bound_age_q != 2'd3 && (bound_age_q == 0 || (bound_age_q == 2'd1 ? fail_q : abort_q)));
       helper_log_age: assert (!log_owed_q || bound_age_q != 0);
+      helper_settle: assert ((settle_q == 0 || (!seen_q && !done_stage_q[0])) &&
+                             (settle_q < 2'd2 || (!done_stage_q[1] && (!log_owed_q || bound_age_q == 2'd1))));
       helper_older: assert (abort_q || dut.u_bound.tile_older_q == tile_older_q);
       helper_accept: assert (!(seen_q && !abort_q) || dut.u_bank.vrd_accept_s1);
       helper_parity: assert (dut.u_bank.bank_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
