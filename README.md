@@ -78,11 +78,11 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 1, C = K = 64, 56×56 | 97.4 % | ≥ 90 % | `test` (`top_util_3x3s1_n32`) |
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
-| Worst verdict latency after a tile's last accumulation | 22 cycles | ≤ 48 | `test` (every top-level test) |
-| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.59 % (12,765 of 12,818) in a sample of 20,000 of 300,494 faults, 95 % lower bound 99.46 %; the CI sample of 384: 99.14 % (230 of 232) | ≥ 99 % | `faultsim` |
-| Check and duplicated logic, N = 32 | 12.2 % of cells (77,070 of 633,031) | ≤ 8 % | `synth`, missed |
-| Synthesized cells, N = 32 and N = 8 | 633,031 and 263,566 | | `synth` |
-| Timing at 2.5 ns, slow corner, whole block | met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate | met | `synth` |
+| Worst verdict latency after a tile's last accumulation | 23 cycles | ≤ 48 | `test` (every top-level test) |
+| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %; the CI sample of 384: 99.14 % (230 of 232) | ≥ 99 % | `faultsim` |
+| Check and duplicated logic, N = 32 | 12.2 % of cells (77,934 of 636,638) | ≤ 8 % | `synth`, missed |
+| Synthesized cells, N = 32 and N = 8 | 636,638 and 266,322 | | `synth` |
+| Timing at 2.5 ns, slow corner, whole block | met by 24 ps (N = 32) and 101 ps (N = 8) by the synthesis layout estimate | met | `synth` |
 | Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
 | Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
 | Gate-level smoke test of the N = 8 netlist from unknown values | passes (20 checks), every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
@@ -90,7 +90,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
 | Proofs | 9 SymbiYosys jobs proved (the DMA write path to a depth of 9), the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
-The check share is by module (`make synth` prints the table): the two syndrome copies 29,174 cells, the row checker 15,467, the checksum column 13,593, the input sums 6,760, the verdict, correction and copy compare 2,597, the filter builders, the read-time row check and the load position check 2,436, the exit check 2,323, the drain re-check 2,191, the sideband, pass record and tag checks 1,640, one of the 33 accumulator lanes 541 and the second loop nest 348.
+The check share is by module (`make synth` prints the table): the two syndrome copies 29,382 cells, the row checker 15,372, the checksum column 13,588, the input sums 6,855, the verdict, correction and copy compare 2,692, the filter builders, the read-time row check and the load position check 2,544, the exit check 2,321, the drain re-check 2,204, the sideband, pass record, second sequence copy and tag checks 2,096, one of the 33 accumulator lanes 528 and the second loop nest 352. The parity of the command processor's records and of the layer configuration and the request parity of the DMA sit inside their units and are not counted.
 
 ## Known issues
 
