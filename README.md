@@ -79,14 +79,14 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
 | Worst verdict latency after a tile's last accumulation | 23 cycles | ≤ 48 | `test` (every top-level test) |
-| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %; the CI sample of 384: 99.14 % (230 of 232) | ≥ 99 % | `faultsim` |
+| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %; the CI sample of 384: 100 % (236 of 236), 95 % lower bound 98.40 % | ≥ 99 % | `faultsim` |
 | Check and duplicated logic, N = 32 | 12.2 % of cells (77,934 of 636,638) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 636,638 and 266,322 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 24 ps (N = 32) and 101 ps (N = 8) by the synthesis layout estimate | met | `synth` |
 | Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
 | Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
 | Gate-level smoke test of the N = 8 netlist from unknown values | passes (20 checks), every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
-| RTL line and branch coverage, N = 8 | 99.1 % of lines and 98.9 % of branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
+| RTL line and branch coverage, N = 8 | 98.7 % of lines and 98.5 % of branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
 | Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
 | Proofs | 9 SymbiYosys jobs proved (the DMA write path to a depth of 9), the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
