@@ -238,6 +238,8 @@ def observation(acc, trace, acc_out, lanes):
 
     # verdicts of a bank are taken by its tiles in order
     golden.bank_tiles = [np.array(verdicts[bank], dtype=np.int64) for bank in (0, 1)]
+    golden.bank_cycles = [np.array([tiles[index]["cycle"] for index in verdicts[bank]], dtype=np.int64)
+                          for bank in (0, 1)]
 
     # a drain read belongs to the last tile of its bank with a verdict before it
     golden.drains = []
@@ -270,6 +272,16 @@ def recheck_bad(bits, lanes):
         total = total + words[lane]
     bad = ((total - words[lanes]) & np.uint64(0xFFFFFFFF)) != 0
     return np.packbits(bad, bitorder="little").view(np.uint64)
+
+
+def tile_bound():
+    """The tile bound of the design, from its parameter file."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "include", "mnt_params.vh")
+    with open(path) as handle:
+        found = re.search(r"localparam integer TILE_VERDICT_MAX = (\d+);", handle.read())
+    if not found:
+        raise SystemExit(f"{path}: no TILE_VERDICT_MAX")
+    return int(found.group(1))
 
 
 # fault simulation of one batch
@@ -327,7 +339,9 @@ def simulate_batch(batch):
             acc_in[links[0]] = expand(matrices["link"][cycle], words)
         out = machines["mnt_acc"].step(acc_in)
 
-        # each machine's verdicts go to the tiles of their bank in order
+        # each machine's verdicts go to the tiles of their bank in order; a tile whose fault-free
+        # verdict came more than the tile bound earlier gets none, because the bound would have
+        # ended the layer before this verdict
         if ready[cycle] and out[golden.valid].any():
             valid = unpack(out[golden.valid])
             bank = unpack(out[golden.bank])
@@ -335,11 +349,12 @@ def simulate_batch(batch):
             for bank_value in (0, 1):
                 order = golden.bank_tiles[bank_value]
                 hit = np.flatnonzero(valid & (bank == bank_value))
-                position = taken[bank_value, hit]
+                earliest = np.searchsorted(golden.bank_cycles[bank_value] + STATE["bound"], cycle, side="left")
+                position = np.maximum(taken[bank_value, hit], earliest)
                 keep = position < len(order)
                 hit, position = hit[keep], position[keep]
                 seen[order[position], hit] = kind[hit]
-                taken[bank_value, hit] += 1
+                taken[bank_value, hit] = position + 1
         drain = drain_at.get(cycle)
         if drain is not None:
             tile, data = drain
@@ -486,7 +501,7 @@ def main():
     log(f"fault list: {total_faults} stuck-at faults on {total_faults // 2} cell pins; simulating "
         f"{len(chosen)} in {len(batches)} batches on {args.jobs} processes")
 
-    STATE.update(detail=bool(args.pick), cycles=args.cycles or cycles, parts=parts, matrices=matrices, links=links, golden=golden, faults=faults,
+    STATE.update(bound=tile_bound(), detail=bool(args.pick), cycles=args.cycles or cycles, parts=parts, matrices=matrices, links=links, golden=golden, faults=faults,
                  ready=[value & on for value, on in zip(traces["mnt_acc"].values["cmd_acc_vrd_ready_i"],
                                                         traces["mnt_acc"].values["rst_ni"])])
     step = time.time()
