@@ -40,7 +40,7 @@ Manteo-NPU is a safety-checked INT8 convolution engine. An N × N weight-station
 - INT8 output with per-channel bias, INT32 multiplier, round-half-up shift, ReLU and saturation, or raw INT32 partial sums.
 - Row and column syndromes in two compared copies, single-error correction in place, one retry, and an uncorrectable layer that raises `fault_o` with nothing written silently.
 - Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, a per-pass total of the activations leaving the array, the sideband and pass tag of every value, and a re-check of the column identity of every pixel as it is written.
-- Protection of the control state against single upsets: the array's pass record under parity with a check of the pass sequence and bank ownership, the weight loader's load position check, the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records and on the layer configuration.
+- Protection of the control state against single upsets: the array's pass record under parity with a pass-sequence and bank-ownership check built twice, the checksum lane's own sideband and drain bank select, the weight loader's load position check and read bound, a parity on every DMA request up to the AXI address channel, and the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records and on the layer configuration. The output path after the drain re-check is not yet covered (see the known issues).
 - Two progress bounds (a tile's verdict within 1,024 cycles of its last pixel, no more than 4,096 quiet cycles in a layer) that end a hung layer as uncorrectable with a TIMEOUT log entry, and a clean abort that ends whatever a unit's control state holds.
 - An error log of 16 entries (layer, tile, channel, pixel, syndrome, kind) and counters of corrected tiles, retries and uncorrectable layers.
 - One parameterized source for the product (N = 32) and the reduced build (N = 8).
