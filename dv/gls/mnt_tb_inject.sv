@@ -215,6 +215,11 @@ module mnt_tb_inject #(
     return 1'b0;
   endfunction
 
+  function automatic bit cmd_busy();
+    $error("gate level: no command processor register to read");
+    return 1'b0;
+  endfunction
+
   function automatic int retry_width(int field);
     $error("gate level: no retry records to read");
     return 0;

@@ -681,6 +681,10 @@ module mnt_tb_inject #(
     return tb.dut.u_cmd.u_csr.dma_cmd_err_valid_i;
   endfunction
 
+  function automatic bit cmd_busy();
+    return tb.dut.u_cmd.u_csr.busy_q;
+  endfunction
+
   // The command processor's retry and drain records. Every name of them is in this block. A slot
   // flip hits the entry that the read pointer names, the next one to leave.
   localparam int RETRY_WR_PTR = 0;

@@ -36,7 +36,7 @@
             if (c == 3) aborting_late = probe.cmd_abort === 1'b1;
             if (c < k) @(negedge sys.clk);
           end
-          busy = tb.dut.u_cmd.u_csr.busy_q === 1'b1;
+          busy = tb.inject.cmd_busy() === 1'b1;
           reached = (longint'($time) - (longint'(meet_errs.wr_t) - longint'(period / 2))) /
               longint'(period);
           tb.inject.bank_state_flip(0, 0, old_state, new_state);
