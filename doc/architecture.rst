@@ -416,7 +416,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≤ 8 %
      - ``make synth``, missed
    * - layout of every block at N = 8 and one accumulator lane at N = 32, WC and BC
-     - all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC)
+     - all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +5.1 ps (BC)
      - routed, no DRC violation, no negative slack
      - ``make pnr``
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8

@@ -83,7 +83,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Check and duplicated logic, N = 32 | 12.2 % of cells (77,934 of 636,638) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 636,638 and 266,322 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 24 ps (N = 32) and 101 ps (N = 8) by the synthesis layout estimate | met | `synth` |
-| Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +4.3 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
+| Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +5.1 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
 | Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
 | Gate-level smoke test of the N = 8 netlist from unknown values | passes (20 checks), every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
 | RTL line and branch coverage, N = 8 | 98.7 % of lines and 98.5 % of branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
@@ -105,5 +105,5 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - In `upset_cfg_n32` (known) a flip of W_IN from 20 to 52 is caught by the configuration parity, but before the abort the feeder reads scratchpad words that were never written. In the four-state simulator their unknown values reach the array's fault output, the array never reports idle and the layer does not end. The same test with every register and memory started from random two-state values (`upset_cfg_n32_rs`) passes, W_IN flip included, so the hang is shown only for unknown values, which silicon does not hold.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
-- The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and several blocks meet hold at BC by 4 to 10 ps.
+- The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and every block meets hold at BC by 5 to 11 ps.
 - Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
