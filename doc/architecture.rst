@@ -400,19 +400,19 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 80 %
      - ``make test`` (``top_util_1x1_n32``)
    * - worst verdict latency after a tile's last accumulation
-     - 22 cycles
+     - 23 cycles
      - ≤ 48
      - ``make test``, the verdict-latency monitor in every top-level test
    * - synthesized cells, N = 32 and N = 8
-     - 633,031 and 263,566
+     - 636,638 and 266,322
      - 
      - ``make synth``
    * - timing at 2.5 ns, slow corner, whole block
-     - met by 89 ps (N = 32) and 31 ps (N = 8) by the synthesis layout estimate
+     - met by 24 ps (N = 32) and 101 ps (N = 8) by the synthesis layout estimate
      - met
      - ``make synth``
    * - check and duplicated logic, N = 32
-     - 12.2 % of cells (77,070 of 633,031)
+     - 12.2 % of cells (77,934 of 636,638)
      - ≤ 8 %
      - ``make synth``, missed
    * - layout of every block at N = 8 and one accumulator lane at N = 32, WC and BC
@@ -420,15 +420,15 @@ The figures below were measured on the RTL as it stands by the make target named
      - routed, no DRC violation, no negative slack
      - ``make pnr``
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
-     - 99.59 % (12,765 of 12,818) in a sample of 20,000 of 300,494 faults, 95 % lower bound 99.46 %
+     - 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %
      - ≥ 99 %
      - ``make faultsim``
 
-The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, and the parity of the retry and drain records in ``mnt_cmd_retry``, are not in modules of their own and are not counted (a few hundred cells). The synthesis figures above were taken before the retry and drain records had parity.
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, the parity of the retry and drain records in ``mnt_cmd_retry`` and of the layer configuration in ``mnt_cmd_desc``, and the request parity of the DMA are not in modules of their own and are not counted.
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~
 
 The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,303 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
 
-Of the 53 faults in the sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (``mnt_array_side``). They move or lose tile ends or drop passes, and the first tile they change is flagged for 18 of them, gets no verdict for 11 and gets CLEAN for 16, among them stuck bits of the sequence count. Six held a pixel-index bit of the first accumulator lane and two the accumulator's drain bank select. Since the checksum lane takes its own sideband and bank select, these faults fail the drain re-check. The 292 faults on the first lane's pixel register, both drain bank selects, the checksum lane's sideband registers and the head delay line were simulated again on the changed RTL, and all 177 of them that change an output are flagged (before the change, 46 of 149 such faults were not). The figures above predate that change. The class in ``mnt_array_side`` is open design work.
+Of the 27 faults in the sample that change an output and are not flagged, 26 lie in the first copy of the array's pass-sequence check and its pass record (``mnt_array_side``), on the pass count and its parity, the record pointer and the gates that form the pass start and the entry write. They lose tile ends, so later tiles of their bank get no verdict. The last is a buffer of the accumulator whose fault stops every verdict. For 18 of the 27 the first tile they change is flagged and for the other 9 it gets no verdict, so the engine ends the layer with ``fault_o`` at that tile, by the retry or by the tile bound. No fault of the sample gives its first changed tile a CLEAN verdict. Earlier runs showed a pixel-index bit of the first accumulator lane and the drain bank select writing wrong data with CLEAN verdicts, which the checksum lane's own sideband and bank select now catch, and 45 escapes in the pass-sequence check, which the second copy of the check in its own module and the check of the record index reduced to the 26 above.

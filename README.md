@@ -96,7 +96,7 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 
 - Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
 - Most single upsets of control state that are caught end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor (its records, the layer configuration and the DMA's requests), and many flips of the feeder's tile-last or pass-first flag. A flip of the feeder's tile-last flag can also leave a row reference in the row checker that no tile takes, and the layer then ends through the stall bound after about 4,096 cycles. This costs availability, not correctness.
-- Of the 53 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 45 lie in the array's pass-sequence check and pass record (`mnt_array_side`), and for 16 of them the first tile they change gets a CLEAN verdict (for example a stuck bit of the sequence count `seq_count_q`). A permanent fault there can therefore write wrong data, as far as the open-loop replay shows. Six more held a pixel-index bit of the first accumulator lane and two the accumulator's drain bank select. The checksum lane now takes its sideband from the array's check point and has a drain bank select of its own, so these faults fail the drain re-check (`fault_hold_pixel`, `fault_hold_bank`), but the figures above were measured before that change and `make faultsim` has not been run again. The fault-simulation figure is from a sample of the fault list, and the CI sample meets 99 % by two faults.
+- Of the 27 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 26 lie in the first copy of the array's pass-sequence check and its pass record, where a stuck pass count, record pointer or pass-start gate loses a tile's end. The first tile each fault changes is flagged or gets no verdict, so the retry or the tile bound ends the layer with `fault_o`, but the open replay shows later tiles of the same layer with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list.
 - The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
 - The checks end at the drain re-check. The requantization, the per-channel parameters held in the output stage, the output stage's write buffer and the DMA's write data register carry no check, so a single upset there writes wrong bytes without a flag (DR-49). This is known data corruption under a single upset, and it is why this version is not released.
 - A lost or misdirected report of a tile's last pixel from the feeder refuses that tile's verdict and ends the layer UNCORRECTABLE after the first failure instead of a retry (DR-43), and a bank bit flipped in the array's sideband line between the head and the check point can make a tile being drained in the other bank fail its re-check (DR-45). Neither writes a wrong byte.
