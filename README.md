@@ -101,6 +101,8 @@ The check share is by module (`make synth` prints the table): the two syndrome c
 - The checks end at the drain re-check. The requantization, the per-channel parameters held in the output stage, the output stage's write buffer and the DMA's write data register carry no check, so a single upset there writes wrong bytes without a flag (DR-49). This is known data corruption under a single upset, and it is why this version is not released.
 - A lost or misdirected report of a tile's last pixel from the feeder refuses that tile's verdict and ends the layer UNCORRECTABLE after the first failure instead of a retry (DR-43), and a bank bit flipped in the array's sideband line between the head and the check point can make a tile being drained in the other bank fail its re-check (DR-45). Neither writes a wrong byte.
 - A configuration check that is switched off by a flip of its own enable (`cfg_live_q`) stays off for the rest of that layer, so a second upset in the same layer would be unchecked.
+- A flipped configuration field is reported one cycle after the flip and the abort follows a few cycles later, so a request formed from the flipped value in that window can still reach the bus. The layer then ends UNCORRECTABLE with `fault_o`, so such a write is not silent. A DMA address register that flips while its burst waits for AWREADY or ARREADY changes the address under valid, which no design can prevent, and is reported the same way.
+- The scheduler proof takes its reference of which armed tile is older from the same update rule as `mnt_cmd_bound`, so that rule is not checked independently. With the short bounds of the proof a bank cannot be fed again while the other tile stays armed, and no test makes that happen either.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - In `upset_cfg_n32` (known) a flip of W_IN from 20 to 52 is caught by the configuration parity, but before the abort the feeder reads scratchpad words that were never written. In the four-state simulator their unknown values reach the array's fault output, the array never reports idle and the layer does not end. The same test with every register and memory started from random two-state values (`upset_cfg_n32_rs`) passes, W_IN flip included, so the hang is shown only for unknown values, which silicon does not hold.
