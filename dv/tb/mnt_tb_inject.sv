@@ -6,6 +6,29 @@ module mnt_tb_inject #(
 
   `include "mnt_params.vh"
 
+  // One bit of a field flipped in place. A field wider than 128 bits reports the 128-bit window
+  // that holds the flipped bit. A build that refuses testbench writes into registers with an
+  // asynchronous reset flips nothing.
+`ifdef VERILATOR
+  `define MNT_FLIP(target) \
+    begin \
+      bits = $bits(target); \
+    end
+`else
+  `define MNT_FLIP(target) \
+    begin \
+      bits = $bits(target); \
+      if (bit_index >= 0 && bit_index < bits) begin \
+        wide = 1024'(target); \
+        old = 128'(wide >> (bit_index / 128 * 128)); \
+        wide[bit_index] = ~wide[bit_index]; \
+        target = wide[$bits(target)-1:0]; \
+        now = 128'(wide >> (bit_index / 128 * 128)); \
+        ok = 1'b1; \
+      end \
+    end
+`endif
+
   `define MNT_TOUCH(target) \
     begin \
       seen = 32'(target); \
@@ -326,29 +349,6 @@ module mnt_tb_inject #(
   localparam int RECORD_ENTRY_TILE_FIRST = 3;
   localparam int RECORD_ENTRY_TILE_LAST = 2;
 
-  // Fields wider than 128 bits report the 128-bit window that holds the flipped bit. Verilator
-  // refuses a testbench write into a register with an asynchronous reset, so there no record
-  // field is flipped.
-`ifdef VERILATOR
-  `define MNT_RECORD(target) \
-    begin \
-      bits = $bits(target); \
-    end
-`else
-  `define MNT_RECORD(target) \
-    begin \
-      bits = $bits(target); \
-      if (bit_index >= 0 && bit_index < bits) begin \
-        wide = 1024'(target); \
-        old = 128'(wide >> (bit_index / 128 * 128)); \
-        wide[bit_index] = ~wide[bit_index]; \
-        target = wide[$bits(target)-1:0]; \
-        now = 128'(wide >> (bit_index / 128 * 128)); \
-        ok = 1'b1; \
-      end \
-    end
-`endif
-
   function automatic int record_depth();
     return $size(tb.dut.u_array.u_side.rec_q);
   endfunction
@@ -393,18 +393,17 @@ module mnt_tb_inject #(
     bits = 0;
     entry = index % record_depth();
     case (field)
-      RECORD_VALID: `MNT_RECORD(tb.dut.u_array.u_side.exp_valid_q)
-      RECORD_FIRST: `MNT_RECORD(tb.dut.u_array.u_side.exp_first_q)
-      RECORD_ENTRY: `MNT_RECORD(tb.dut.u_array.u_side.rec_q[entry])
-      RECORD_WR_PTR: `MNT_RECORD(tb.dut.u_array.u_side.wr_ptr_q)
-      RECORD_INDEX: `MNT_RECORD(tb.dut.u_array.u_side.exp_idx_q)
-      RECORD_PARITY: `MNT_RECORD(tb.dut.u_array.u_side.exp_par_q)
-      RECORD_PIXEL: `MNT_RECORD(tb.dut.u_array.u_side.pixel_q)
+      RECORD_VALID: `MNT_FLIP(tb.dut.u_array.u_side.exp_valid_q)
+      RECORD_FIRST: `MNT_FLIP(tb.dut.u_array.u_side.exp_first_q)
+      RECORD_ENTRY: `MNT_FLIP(tb.dut.u_array.u_side.rec_q[entry])
+      RECORD_WR_PTR: `MNT_FLIP(tb.dut.u_array.u_side.wr_ptr_q)
+      RECORD_INDEX: `MNT_FLIP(tb.dut.u_array.u_side.exp_idx_q)
+      RECORD_PARITY: `MNT_FLIP(tb.dut.u_array.u_side.exp_par_q)
+      RECORD_PIXEL: `MNT_FLIP(tb.dut.u_array.u_side.pixel_q)
       default: ;
     endcase
   endtask
 
-  `undef MNT_RECORD
 
   // The weight loader's load state: commit position, landing pointers, request and command
   // registers. Every name of it is in this block.
@@ -418,28 +417,6 @@ module mnt_tb_inject #(
   localparam int LOAD_REQ_LEFT = 7;
   localparam int LOAD_KGROUP = 8;
   localparam int LOAD_OFFSET = 9;
-
-  // these writes into registers with an asynchronous reset are refused by Verilator, so there no
-  // field is flipped
-`ifdef VERILATOR
-  `define MNT_LOAD(target) \
-    begin \
-      bits = $bits(target); \
-    end
-`else
-  `define MNT_LOAD(target) \
-    begin \
-      bits = $bits(target); \
-      if (bit_index >= 0 && bit_index < bits) begin \
-        wide = 64'(target); \
-        old = wide; \
-        wide[bit_index] = ~wide[bit_index]; \
-        target = wide[$bits(target)-1:0]; \
-        now = wide; \
-        ok = 1'b1; \
-      end \
-    end
-`endif
 
   function automatic int load_width(int field);
     case (field)
@@ -486,27 +463,26 @@ module mnt_tb_inject #(
   // one bit flip, deposited, of a load state register
   task automatic load_flip(int field, int bit_index, output logic [63:0] old,
                            output logic [63:0] now, output int bits, output bit ok);
-    logic [63:0] wide;
+    logic [1023:0] wide;
     ok = 1'b0;
     old = '0;
     now = '0;
     bits = 0;
     case (field)
-      LOAD_COMMIT_SLOT: `MNT_LOAD(tb.dut.u_wgt.commit_slot_q)
-      LOAD_COMMIT_ROW: `MNT_LOAD(tb.dut.u_wgt.commit_row_q)
-      LOAD_COMMIT_LEFT: `MNT_LOAD(tb.dut.u_wgt.commit_left_q)
-      LOAD_LAND_WR: `MNT_LOAD(tb.dut.u_wgt.land_wr_q)
-      LOAD_LAND_FEED: `MNT_LOAD(tb.dut.u_wgt.feed_ptr_q)
-      LOAD_LAND_COMMIT: `MNT_LOAD(tb.dut.u_wgt.commit_ptr_q)
-      LOAD_REQ_ADDR: `MNT_LOAD(tb.dut.u_wgt.req_addr_q)
-      LOAD_REQ_LEFT: `MNT_LOAD(tb.dut.u_wgt.req_left_q)
-      LOAD_KGROUP: `MNT_LOAD(tb.dut.u_wgt.load_kgroup_q)
-      LOAD_OFFSET: `MNT_LOAD(tb.dut.u_wgt.load_offset_q)
+      LOAD_COMMIT_SLOT: `MNT_FLIP(tb.dut.u_wgt.commit_slot_q)
+      LOAD_COMMIT_ROW: `MNT_FLIP(tb.dut.u_wgt.commit_row_q)
+      LOAD_COMMIT_LEFT: `MNT_FLIP(tb.dut.u_wgt.commit_left_q)
+      LOAD_LAND_WR: `MNT_FLIP(tb.dut.u_wgt.land_wr_q)
+      LOAD_LAND_FEED: `MNT_FLIP(tb.dut.u_wgt.feed_ptr_q)
+      LOAD_LAND_COMMIT: `MNT_FLIP(tb.dut.u_wgt.commit_ptr_q)
+      LOAD_REQ_ADDR: `MNT_FLIP(tb.dut.u_wgt.req_addr_q)
+      LOAD_REQ_LEFT: `MNT_FLIP(tb.dut.u_wgt.req_left_q)
+      LOAD_KGROUP: `MNT_FLIP(tb.dut.u_wgt.load_kgroup_q)
+      LOAD_OFFSET: `MNT_FLIP(tb.dut.u_wgt.load_offset_q)
       default: ;
     endcase
   endtask
 
-  `undef MNT_LOAD
 
   // the weight loader's bound checker, whose position assertion an upset of its load state
   // breaks on purpose
@@ -702,28 +678,6 @@ module mnt_tb_inject #(
   localparam int DRAIN_SLOT = 12;
   localparam int DRAIN_OUT = 13;
 
-  // these writes into registers with an asynchronous reset are refused by Verilator, so there no
-  // field is flipped
-`ifdef VERILATOR
-  `define MNT_RETRY(target) \
-    begin \
-      bits = $bits(target); \
-    end
-`else
-  `define MNT_RETRY(target) \
-    begin \
-      bits = $bits(target); \
-      if (bit_index >= 0 && bit_index < bits) begin \
-        wide = 1024'(target); \
-        old = 128'(wide >> (bit_index / 128 * 128)); \
-        wide[bit_index] = ~wide[bit_index]; \
-        target = wide[$bits(target)-1:0]; \
-        now = 128'(wide >> (bit_index / 128 * 128)); \
-        ok = 1'b1; \
-      end \
-    end
-`endif
-
   function automatic int retry_width(int field);
     case (field)
       RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q);
@@ -777,56 +731,33 @@ module mnt_tb_inject #(
     now = '0;
     bits = 0;
     case (field)
-      RETRY_WR_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q)
-      RETRY_RD_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q)
-      RETRY_STORED: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q)
-      RETRY_PARITY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q)
+      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q)
+      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q)
+      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q)
+      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q)
       RETRY_SLOT: begin
         slot = int'(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-        `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[slot])
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[slot])
       end
-      RETRY_HEAD: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_head_q)
-      RETRY_HEAD_COPY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q)
-      RETRY_HEAD_ENTRY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q)
-      DRAIN_WR_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q)
-      DRAIN_RD_PTR: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q)
-      DRAIN_LEVEL: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_level_q)
-      DRAIN_PARITY: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q)
+      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_q)
+      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q)
+      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q)
+      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q)
+      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q)
+      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_level_q)
+      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q)
       DRAIN_SLOT: begin
         slot = int'(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-        `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[slot])
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[slot])
       end
-      DRAIN_OUT: `MNT_RETRY(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q)
+      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q)
       default: ;
     endcase
   endtask
 
-  `undef MNT_RETRY
-
-  // The validated layer configuration in the descriptor unit, numbered in port order, then its
-  // parity and the layer number that LAYER_STATUS and the error log report. Every field has an asynchronous reset, so a build of the
-  // simulator that refuses such writes flips nothing.
+  // the validated layer configuration in the descriptor unit, numbered in port order, then its
+  // parity and the layer number that LAYER_STATUS and the error log report
   localparam int CFG_FIELDS = 31;
-
-`ifdef VERILATOR
-  `define MNT_CFG(target) \
-    begin \
-      bits = $bits(target); \
-    end
-`else
-  `define MNT_CFG(target) \
-    begin \
-      bits = $bits(target); \
-      if (bit_index >= 0 && bit_index < bits) begin \
-        wide = 64'(target); \
-        old = wide; \
-        wide[bit_index] = ~wide[bit_index]; \
-        target = wide[$bits(target)-1:0]; \
-        now = wide; \
-        ok = 1'b1; \
-      end \
-    end
-`endif
 
   function automatic int cfg_width(int field);
     case (field)
@@ -873,48 +804,47 @@ module mnt_tb_inject #(
   // one bit flip, deposited, of a configuration field
   task automatic cfg_flip(int field, int bit_index, output logic [63:0] old,
                           output logic [63:0] now, output int bits, output bit ok);
-    logic [63:0] wide;
+    logic [1023:0] wide;
     ok = 1'b0;
     old = '0;
     now = '0;
     bits = 0;
     case (field)
-      0: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_layer_o)
-      1: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_r_o)
-      2: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_stride2_o)
-      3: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_pad_top_o)
-      4: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_pad_left_o)
-      5: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_relu_o)
-      6: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_raw_o)
-      7: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_c_o)
-      8: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_k_o)
-      9: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_cg_o)
-      10: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_kg_o)
-      11: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_passes_o)
-      12: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_h_in_o)
-      13: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_w_in_o)
-      14: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_h_out_o)
-      15: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_w_out_o)
-      16: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_in_base_o)
-      17: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_in_plane_o)
-      18: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_in_row_o)
-      19: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_wgt_base_o)
-      20: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_param_base_o)
-      21: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_out_base_o)
-      22: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_out_plane_o)
-      23: `MNT_CFG(tb.dut.u_cmd.u_desc.cmd_cfg_out_row_o)
-      24: `MNT_CFG(tb.dut.u_cmd.u_desc.slot_split_o)
-      25: `MNT_CFG(tb.dut.u_cmd.u_desc.tiles_last_o)
-      26: `MNT_CFG(tb.dut.u_cmd.u_desc.last_pixels_o)
-      27: `MNT_CFG(tb.dut.u_cmd.u_desc.step_rows_o)
-      28: `MNT_CFG(tb.dut.u_cmd.u_desc.step_cols_o)
-      29: `MNT_CFG(tb.dut.u_cmd.u_desc.cfg_parity_q)
-      30: `MNT_CFG(tb.dut.u_cmd.u_desc.layer_id_q)
+      0: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_layer_o)
+      1: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_r_o)
+      2: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_stride2_o)
+      3: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_pad_top_o)
+      4: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_pad_left_o)
+      5: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_relu_o)
+      6: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_raw_o)
+      7: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_c_o)
+      8: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_k_o)
+      9: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_cg_o)
+      10: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_kg_o)
+      11: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_passes_o)
+      12: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_h_in_o)
+      13: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_w_in_o)
+      14: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_h_out_o)
+      15: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_w_out_o)
+      16: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_in_base_o)
+      17: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_in_plane_o)
+      18: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_in_row_o)
+      19: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_wgt_base_o)
+      20: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_param_base_o)
+      21: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_out_base_o)
+      22: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_out_plane_o)
+      23: `MNT_FLIP(tb.dut.u_cmd.u_desc.cmd_cfg_out_row_o)
+      24: `MNT_FLIP(tb.dut.u_cmd.u_desc.slot_split_o)
+      25: `MNT_FLIP(tb.dut.u_cmd.u_desc.tiles_last_o)
+      26: `MNT_FLIP(tb.dut.u_cmd.u_desc.last_pixels_o)
+      27: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_rows_o)
+      28: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_cols_o)
+      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.cfg_parity_q)
+      30: `MNT_FLIP(tb.dut.u_cmd.u_desc.layer_id_q)
       default: ;
     endcase
   endtask
 
-  `undef MNT_CFG
 
   // one bit of a request in the dma, deposited once the request is there: a read client's held
   // address or length, the second address of a read split, an unissued write address, or the read
@@ -988,4 +918,5 @@ module mnt_tb_inject #(
     end
   endtask
 
+  `undef MNT_FLIP
 endmodule
