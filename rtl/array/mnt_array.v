@@ -270,8 +270,8 @@ module mnt_array #(
 
   // The checksum lane takes its sideband from the check point, not from the accumulator's lane
   // chain, so a wrong pixel or bank in the data lanes leaves the checksum word where it belongs
-  // and the drain re-check fails. The head decision travels as head_ok alone, because a copy of
-  // head_take would equal the lane valids and be merged with them by synthesis.
+  // and the drain re-check fails. The head decision travels in a line of its own, so the checksum
+  // lane's valid never passes through the data lanes.
   reg [N-1:0] head_keep_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
