@@ -449,6 +449,22 @@ A fault-free layer never passes either bound, whatever the memory latency and ba
 
 The stored accumulators are checked once more as the tile is written. Before a pixel is written, the sum of its N accumulators must equal its stored checksum-column value, and if it does not, neither that pixel nor any later pixel of the tile is written and the tile is handled like one with a CHECKER verdict (the drain re-check).
 
+The output path after the drain re-check is checked as well. The bias, multiplier and shift of every channel carry a check code from the read beat that loads them to the requantization lane that takes them. Every value of a requantization lane (the biased accumulator, the product, the shifted and rounded quotient and the saturated byte) and every word of a RAW beat is checked against a residue code carried beside the datapath, which also binds each value to its pixel and channel. Every finished beat then carries a parity of each byte with its strobe and a copy of the beat's last flag through the write buffer to the AXI write data register, where it is checked as the beat is taken in and again in every cycle in which it is presented. A failure of any of these output checks is handled like a failed drain re-check: the tile is handled like one with a CHECKER verdict, so it is computed again, and a second failure ends the layer with code UNCORRECTABLE and ``fault_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the failure is found
+     - What reaches the bus
+   * - a parameter, a requantization lane, a RAW word or a beat's strobes or flags, before the beat enters the write buffer
+     - neither that beat nor any later beat of the tile enters the buffer, as for the drain re-check
+   * - a buffered beat, as the AXI write data register takes it
+     - the beat is sent with WSTRB all low, so it writes no byte, because its burst address has already been issued and AXI requires every beat of the burst. The other beats of the burst are sent as buffered
+   * - the AXI write data register, while WVALID is high and the beat waits for WREADY
+     - the beat is already on the bus and some of its bytes may be written. The tile fails all the same, and the retry writes it again or the layer ends UNCORRECTABLE with ``fault_o``, so no byte is written silently
+
+A tile whose output check fails is written by its retry in full. Every byte of the first attempt that reached memory is written again by the retry.
+
 Error log
 ~~~~~~~~~
 
@@ -482,7 +498,7 @@ The error log is a FIFO of 16 entries. An entry is appended for every verdict ot
      - 31:0
      - syndrome
 
-The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4 alone. A failed check of the command processor's own records (a verdict for a bank whose tile is not the next to be decided, a bank state, the tile record of a bank, a retry or drain record or one of their pointers that fails its parity, a field of the validated layer configuration that fails its parity while the layer runs, copies of the loop nest or of a written-tile count that differ, or a DMA request whose address or length fails its parity at the AXI address channel) gives an entry of kind CHECKER with lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone, and ends the layer with code UNCORRECTABLE. When the record of a failed drain re-check fails its own check, this entry takes the place of the drain re-check's entry. The next tile to be decided is the oldest tile whose tile bound has started and that has had no verdict since. A verdict for a tile whose last pixel the feeder never presented, because an upset changed its flags, is therefore refused as well. The same holds for a verdict whose tile record fails its parity. A refused verdict gets no entry of its own, the CHECKER entry takes its place, and its tile is never written. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
+The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4. A failed output check gives the same entry with syndrome bit 6, and with pixel 0 when the failure was found after the beat entered the write buffer. When both fail in one tile, the entry has both bits and the first pixel that failed before the buffer. A failed check of the command processor's own records (a verdict for a bank whose tile is not the next to be decided, a bank state, the tile record of a bank, a retry or drain record or one of their pointers that fails its parity, a field of the validated layer configuration that fails its parity while the layer runs, copies of the loop nest or of a written-tile count that differ, or a DMA request whose address or length fails its parity at the AXI address channel) gives an entry of kind CHECKER with lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone, and ends the layer with code UNCORRECTABLE. When the record of a failed drain re-check fails its own check, this entry takes the place of the drain re-check's entry. The next tile to be decided is the oldest tile whose tile bound has started and that has had no verdict since. A verdict for a tile whose last pixel the feeder never presented, because an upset changed its flags, is therefore refused as well. The same holds for a verdict whose tile record fails its parity. A refused verdict gets no entry of its own, the CHECKER entry takes its place, and its tile is never written. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
 
 Requests that meet
 ------------------
@@ -532,6 +548,12 @@ Requests that meet
      - a request that fails before its valid is asserted is never presented. One that fails after it is presented completes on the bus with all its write beats, because AXI does not allow a request to be withdrawn. In both cases the layer ends with code UNCORRECTABLE through the clean abort with ``fault_o`` and the record-check entry, and a bus error of the same cycle is not reported
    * - a verdict that gives an error-log entry, taken in the cycle in which a failed drain re-check of another tile is reported
      - both entries are appended, the verdict's entry first
+   * - an output check of a tile fails while the layer is ending through the clean abort
+     - no entry, no retry. The bursts already issued are completed with their buffered beats and checks, and a beat that fails as it is taken into the write data register is sent with WSTRB all low
+   * - an output check fails in a tile whose drain re-check also fails
+     - one entry of kind CHECKER with syndrome bits 4 and 6, then one retry of the tile
+   * - an output check fails in the second attempt of a tile
+     - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, like a second failed drain re-check
 
 AXI master
 ----------
