@@ -5,6 +5,7 @@ dv/gls/fakeram7_256x32.v
 dv/gls/fakeram7_256x256.v
 dv/gls/fakeram7_2048x39.v
 dv/gls/fakeregfile_128x64.v
+dv/gls/fakeregfile_32x46.v
 dv/gls/mnt_tb_inject.sv
 dv/tb/mnt_tb_if.sv
 dv/tb/mnt_tb_pkg.sv

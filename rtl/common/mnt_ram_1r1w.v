@@ -14,6 +14,9 @@ module mnt_ram_1r1w #(
 `ifdef MNT_MACROS
   localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer FLOP_BITS_MAX = 4096;
+  localparam integer REGFILE_W = 46;
+  localparam integer REGFILE_COLUMNS = (WIDTH + REGFILE_W - 1) / REGFILE_W;
+  localparam integer REGFILE_PAD = REGFILE_COLUMNS * REGFILE_W - WIDTH;
 
   generate
     if (WIDTH == 32 && DEPTH == 256) begin : g_macro_128x64
@@ -37,6 +40,29 @@ module mnt_ram_1r1w #(
         end
       end
       assign rdata_o = half_q ? macro_rdata[63:32] : macro_rdata[31:0];
+    end else if (DEPTH == 32 && WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_macro_32x46
+      // columns of 46 bits side by side, the pad bits of the last column are written as zero
+      wire [REGFILE_COLUMNS*REGFILE_W-1:0] macro_wdata;
+      wire [REGFILE_COLUMNS*REGFILE_W-1:0] macro_rdata;
+      genvar column;
+      assign macro_wdata[WIDTH-1:0] = wdata_i;
+      if (REGFILE_PAD > 0) begin : g_pad
+        assign macro_wdata[REGFILE_COLUMNS*REGFILE_W-1:WIDTH] = {REGFILE_PAD{1'b0}};
+      end
+      for (column = 0; column < REGFILE_COLUMNS; column = column + 1) begin : g_column
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (raddr_i),
+            .rdata_out(macro_rdata[column*REGFILE_W+:REGFILE_W]),
+            .wen_in   (we_i),
+            .waddr_in (waddr_i),
+            .wdata_in (macro_wdata[column*REGFILE_W+:REGFILE_W]),
+            .wmask_in ({REGFILE_W{1'b1}})
+        );
+      end
+      assign rdata_o = macro_rdata[WIDTH-1:0];
     end else begin : g_flops
       // column slices keep every flop array within the synthesis memory limit
       localparam integer SLICE_W = (FLOP_BITS_MAX / DEPTH < WIDTH) ? FLOP_BITS_MAX / DEPTH : WIDTH;

@@ -20,9 +20,6 @@ module mnt_out_fifo #(
   localparam integer PTR_W = IDX_W + 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam integer HEAD_W = 2;
-  localparam integer ARRAY_MAX_BITS = 4096;
-  localparam integer SLICE_W = (ARRAY_MAX_BITS / DEPTH < WIDTH) ? ARRAY_MAX_BITS / DEPTH : WIDTH;
-  localparam integer SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
   // memory pointers
   reg [PTR_W-1:0] wr_ptr_q;
@@ -85,26 +82,19 @@ module mnt_out_fifo #(
     end
   end
 
-  // synthesis keeps an array in flops only up to ARRAY_MAX_BITS, so wide words are split
-  genvar slice;
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      localparam integer LOW = slice * SLICE_W;
-      localparam integer BITS = (WIDTH - LOW < SLICE_W) ? WIDTH - LOW : SLICE_W;
-      mnt_ram_1r1w #(
-          .WIDTH(BITS),
-          .DEPTH(DEPTH)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .we_i   (push),
-          .waddr_i(wr_ptr_q[IDX_W-1:0]),
-          .wdata_i(push_data_i[LOW+:BITS]),
-          .re_i   (rd_go),
-          .raddr_i(rd_ptr_q[IDX_W-1:0]),
-          .rdata_o(ram_rdata[LOW+:BITS])
-      );
-    end
-  endgenerate
+  // the wrapper maps a wide buffer to register-file macros and slices a narrow one into flops
+  mnt_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (push),
+      .waddr_i(wr_ptr_q[IDX_W-1:0]),
+      .wdata_i(push_data_i),
+      .re_i   (rd_go),
+      .raddr_i(rd_ptr_q[IDX_W-1:0]),
+      .rdata_o(ram_rdata)
+  );
 
   assign pop_valid_o = (head_cnt_q != {HEAD_W{1'b0}});
   assign pop_data_o = head0_q;
