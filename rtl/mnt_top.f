@@ -15,6 +15,9 @@ rtl/cmd/mnt_cmd_sched.v
 rtl/dma/mnt_dma.v
 rtl/dma/mnt_dma_rd.v
 rtl/dma/mnt_dma_wr.v
+rtl/dma/mnt_dma_rd_par.v
+rtl/dma/mnt_dma_wr_par.v
+rtl/dma/mnt_dma_split_par.v
 rtl/act/mnt_act.v
 rtl/act/mnt_act_cfg.v
 rtl/act/mnt_act_isum.v

@@ -146,11 +146,23 @@ module mnt_dma_rd #(
   wire [LEN_W-1:0] pick_rest_len = pick_end[LEN_W-1:0];
   wire [PAGE_NUM_W-1:0] pick_next_page = pick_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1;
 
-  // parity of each part follows from the parity of the held request, never from its fields alone,
-  // and covers the client index that becomes ARID
+  // the parity of the held request covers the client index that becomes ARID
   wire pick_par = hold_par_q[grant_idx];
-  wire pick_first_par = pick_par ^ (^pick_len) ^ (^pick_first_len);
-  wire pick_rest_par = pick_par ^ (^pick_addr) ^ (^pick_len) ^ (^pick_next_page) ^ (^pick_rest_len);
+  wire pick_first_par;
+  wire pick_rest_par;
+
+  mnt_dma_split_par #(
+      .N(N)
+  ) u_split_par (
+      .par_i      (pick_par),
+      .addr_i     (pick_addr),
+      .len_i      (pick_len),
+      .first_len_i(pick_first_len),
+      .next_page_i(pick_next_page),
+      .rest_len_i (pick_rest_len),
+      .first_par_o(pick_first_par),
+      .rest_par_o (pick_rest_par)
+  );
 
   // burst entering the address stage
   wire push = split_go || grant_go;
@@ -173,9 +185,41 @@ module mnt_dma_rd #(
   end
 
   // request check
-  wire skid_bad = skid_par_q != ^{skid_addr_q, skid_len_q, skid_client_q};
-  wire push_bad = push_par != ^{push_addr, push_len, push_client};
-  wire ar_bad = ar_valid_q && (ar_par_q != ^{ar_addr_q, ar_len_q, ar_client_q});
+  wire [CLIENTS-1:0] req_par;
+  wire skid_bad;
+  wire push_bad;
+  wire ar_bad;
+  wire [CLIENTS*BEAT_ADDR_W-1:0] req_beat_addr;
+  genvar r;
+  generate
+    for (r = 0; r < CLIENTS; r = r + 1) begin : g_req
+      assign req_beat_addr[r*BEAT_ADDR_W+:BEAT_ADDR_W] = req_addr_i[r*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
+    end
+  endgenerate
+
+  mnt_dma_rd_par #(
+      .N(N)
+  ) u_par (
+      .req_addr_i   (req_beat_addr),
+      .req_len_i    (req_len_i),
+      .req_par_o    (req_par),
+      .skid_addr_i  (skid_addr_q),
+      .skid_len_i   (skid_len_q),
+      .skid_client_i(skid_client_q),
+      .skid_par_i   (skid_par_q),
+      .skid_bad_o   (skid_bad),
+      .push_addr_i  (push_addr),
+      .push_len_i   (push_len),
+      .push_client_i(push_client),
+      .push_par_i   (push_par),
+      .push_bad_o   (push_bad),
+      .ar_valid_i   (ar_valid_q),
+      .ar_addr_i    (ar_addr_q),
+      .ar_len_i     (ar_len_q),
+      .ar_client_i  (ar_client_q),
+      .ar_par_i     (ar_par_q),
+      .ar_bad_o     (ar_bad)
+  );
 
   // A burst that fails its check as it enters the address register is hidden there until abort.
   // One that fails later is already on the bus and stays presented, because AXI does not allow a
@@ -211,11 +255,9 @@ module mnt_dma_rd #(
           hold_valid_q[i] <= 1'b0;
         end else if (req_valid_i[i] && req_ready_o[i]) begin
           hold_valid_q[i] <= 1'b1;
-          hold_addr_q[i] <= req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
-          hold_len_q[i] <= req_len_i[i*LEN_W+:LEN_W];
-          hold_par_q[i] <= ^{
-            req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W], req_len_i[i*LEN_W+:LEN_W], i[CLIENT_IDX_W-1:0]
-          };
+          hold_addr_q[i]  <= req_addr_i[i*ADDR_W+BEAT_SHIFT+:BEAT_ADDR_W];
+          hold_len_q[i]   <= req_len_i[i*LEN_W+:LEN_W];
+          hold_par_q[i]   <= req_par[i];
         end else if (grant_vec[i]) begin
           hold_valid_q[i] <= 1'b0;
         end

@@ -108,11 +108,10 @@ module mnt_dma_wr #(
   wire [LEN_W-1:0] req_first_len = req_cross ? ~req_beat[LEN_W-1:0] : req_len_i;
   wire [PAGE_NUM_W-1:0] req_next_page = req_addr_i[ADDR_W-1:PAGE_SHIFT] + 1'b1;
 
-  // parity of each part follows from the parity of the request
-  wire req_par = ^{req_addr_i[ADDR_W-1:BEAT_SHIFT], req_len_i};
-  wire req_first_par = req_par ^ (^req_len_i) ^ (^req_first_len);
-  wire req_rest_par = req_par ^ (^req_addr_i[ADDR_W-1:BEAT_SHIFT]) ^ (^req_len_i) ^
-      (^req_next_page) ^ (^req_end[LEN_W-1:0]);
+  // request parity and the parity of each part
+  wire req_par;
+  wire req_first_par;
+  wire req_rest_par;
 
   assign req_ready_o = abort_i || (!split_valid_q && !queue_full);
   wire req_take = req_valid_i && req_ready_o && !abort_i;
@@ -125,7 +124,8 @@ module mnt_dma_wr #(
   wire push_par = split_go ? split_par_q : req_first_par;
 
   // request check
-  wire aw_bad = aw_valid_q && (aw_par_q != ^{aw_addr_q, aw_len_q});
+  wire issue_bad;
+  wire aw_bad;
 
   // A burst that fails its check as it enters the address register is hidden there with its data
   // until abort. One that fails later is already on the bus and completes with all its beats,
@@ -137,6 +137,37 @@ module mnt_dma_wr #(
   wire [ADDR_W-1:0] issue_addr = queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
   wire [LEN_W-1:0] issue_len = queue_len_q[queue_issue_q[QUEUE_IDX_W-1:0]];
   wire issue_par = queue_par_q[queue_issue_q[QUEUE_IDX_W-1:0]];
+
+  mnt_dma_wr_par #(
+      .N(N)
+  ) u_par (
+      .req_addr_i  (req_addr_i[ADDR_W-1:BEAT_SHIFT]),
+      .req_len_i   (req_len_i),
+      .req_par_o   (req_par),
+      .issue_addr_i(issue_addr),
+      .issue_len_i (issue_len),
+      .issue_par_i (issue_par),
+      .issue_bad_o (issue_bad),
+      .aw_valid_i  (aw_valid_q),
+      .aw_addr_i   (aw_addr_q),
+      .aw_len_i    (aw_len_q),
+      .aw_par_i    (aw_par_q),
+      .aw_bad_o    (aw_bad)
+  );
+
+  mnt_dma_split_par #(
+      .N(N)
+  ) u_split_par (
+      .par_i      (req_par),
+      .addr_i     (req_addr_i[ADDR_W-1:BEAT_SHIFT]),
+      .len_i      (req_len_i),
+      .first_len_i(req_first_len),
+      .next_page_i(req_next_page),
+      .rest_len_i (req_end[LEN_W-1:0]),
+      .first_par_o(req_first_par),
+      .rest_par_o (req_rest_par)
+  );
+
   wire aw_go = (!aw_valid_q || aw_hs) && (queue_issue_q != queue_wr_q) &&
       (queue_out < DMA_WR_OUT_MAX[QUEUE_PTR_W-1:0]) && !abort_i;
 
@@ -240,7 +271,7 @@ module mnt_dma_wr #(
         aw_addr_q   <= issue_addr;
         aw_len_q    <= issue_len;
         aw_par_q    <= issue_par;
-        aw_hide_q   <= issue_par != ^{issue_addr, issue_len};
+        aw_hide_q   <= issue_bad;
         aw_failed_q <= 1'b0;
       end else begin
         if (aw_hs || (abort_i && aw_hide_q)) begin
