@@ -18,6 +18,7 @@ rtl/dma/mnt_dma_wr.v
 rtl/dma/mnt_dma_rd_par.v
 rtl/dma/mnt_dma_wr_par.v
 rtl/dma/mnt_dma_split_par.v
+rtl/dma/mnt_dma_wd_check.v
 rtl/act/mnt_act.v
 rtl/act/mnt_act_cfg.v
 rtl/act/mnt_act_isum.v
@@ -54,4 +55,5 @@ rtl/out/mnt_out_param.v
 rtl/out/mnt_out_recheck.v
 rtl/out/mnt_out_walk.v
 rtl/out/mnt_out_wr.v
+rtl/out/mnt_out_wtrack.v
 rtl/top/mnt_top.v

@@ -99,6 +99,7 @@ enum mnt_verdict {
 #define MNT_CHK_SIDEBAND        (1u << 3)
 #define MNT_CHK_DRAIN           (1u << 4)
 #define MNT_CHK_RECORD          (1u << 5)
+#define MNT_CHK_OUTPUT          (1u << 6)
 
 #define MNT_TMO_TILE            (1u << 0)
 #define MNT_TMO_STALL           (1u << 1)

@@ -756,6 +756,7 @@ package tb_dma_pkg;
     int req_idle_pct;
     int ahead_max;
     int strb_mode;
+    int code_bad_pct;
     bit junk;
     tb_rng rng;
     logic [31:0] addr_q[$];
@@ -768,6 +769,8 @@ package tb_dma_pkg;
     word_t wd_data;
     strb_t wd_strb;
     logic wd_last;
+    // bits of the beat's code to flip, bit nbytes is the copy of last
+    logic [63:0] code_flip;
 
     function new(int nbytes, tb_rng rng);
       this.nbytes = nbytes;
@@ -775,6 +778,7 @@ package tb_dma_pkg;
       req_idle_pct = 0;
       ahead_max = 4;
       strb_mode = 0;
+      code_bad_pct = 0;
       flush();
     endfunction
 
@@ -784,6 +788,7 @@ package tb_dma_pkg;
       owed_q.delete();
       req_valid = 0;
       wd_valid = 0;
+      code_flip = '0;
       junk = 0;
     endfunction
 
@@ -835,10 +840,12 @@ package tb_dma_pkg;
       end
       // the client holds every beat it owes, so an owed beat is always offered
       if (!wd_valid && owed_q.size() > 0) begin
-        wd_valid = 1;
-        wd_data  = rng.word();
-        wd_strb  = strobe();
-        wd_last  = (owed_q[0] == 1);
+        wd_valid  = 1;
+        wd_data   = rng.word();
+        wd_strb   = strobe();
+        wd_last   = (owed_q[0] == 1);
+        code_flip = '0;
+        if (!junk && rng.chance(code_bad_pct)) code_flip[rng.range(0, nbytes)] = 1'b1;
       end
     endfunction
   endclass

@@ -65,6 +65,9 @@ module tb_mnt_dma #(
   logic [WORD_W-1:0] wd_data;
   logic [STRB_W-1:0] wd_strb;
   logic wd_last;
+  logic [N:0] wd_code;
+  logic wd_in_bad;
+  logic wd_reg_bad;
   logic wr_done;
   logic err_valid;
   logic [3:0] err_code;
@@ -139,6 +142,9 @@ module tb_mnt_dma #(
       .out_dma_wd_data_i   (wd_data),
       .out_dma_wd_strb_i   (wd_strb),
       .out_dma_wd_last_i   (wd_last),
+      .out_dma_wd_code_i   (wd_code),
+      .dma_out_wd_in_bad_o (wd_in_bad),
+      .dma_out_wd_reg_bad_o(wd_reg_bad),
       .dma_out_wr_done_o   (wr_done),
       .dma_cmd_err_valid_o (err_valid),
       .dma_cmd_err_code_o  (err_code),
@@ -171,6 +177,11 @@ module tb_mnt_dma #(
   longint wr_lat_max = 0;
   int rd_grants[4];
 
+  // write data checks: beats taken with a bad code, register flips owed a report
+  int code_bad_taken = 0;
+  int reg_flips = 0;
+  int reg_flips_owed = 0;
+
   function automatic void tb_fail(string msg);
     tb_errors++;
     $error("dma %s: %s", sb.scenario, msg);
@@ -200,6 +211,9 @@ module tb_mnt_dma #(
     wd_data  = wdrv.wd_data[WORD_W-1:0];
     wd_strb  = wdrv.wd_strb[STRB_W-1:0];
     wd_last  = wdrv.wd_last;
+    for (int b = 0; b < N; b++) wd_code[b] = ^{wd_data[8*b+:8], wd_strb[b]};
+    wd_code[N] = wd_last;
+    wd_code = wd_code ^ wdrv.code_flip[N:0];
   endfunction
 
   // everything is sampled with the values of the cycle that ends at this edge
@@ -278,10 +292,22 @@ module tb_mnt_dma #(
       end
       // under abort the beats of requests taken before it still go to the model, as the dma
       // sends those of issued bursts
+      // a beat taken with a bad code is flagged in that cycle and writes no byte, and outside
+      // abort every beat taken goes to the data register
+      if (wd_in_bad && !(wd_valid && wd_ready && wdrv.code_flip != 0))
+        tb_fail("write data flagged without a bad code");
+      if (wd_valid && wd_ready && !cmd_abort && wdrv.code_flip != 0) begin
+        if (wd_in_bad !== 1'b1) tb_fail("beat with a bad code taken without a flag");
+        code_bad_taken++;
+      end
+      if (wd_reg_bad) begin
+        if (reg_flips_owed == 0) tb_fail("data register flagged without a flip");
+        else reg_flips_owed--;
+      end
       if (wd_valid && wd_ready) begin
         wdrv.wd_accepted();
         if (!cmd_abort || sb.wr_req_addr.size() > 0)
-          sb.wr_beat(word_t'(wd_data), strb_t'(wd_strb), WORD_W);
+          sb.wr_beat(word_t'(wd_data), wd_in_bad ? '0 : strb_t'(wd_strb), WORD_W);
       end
 
       // watchdog
@@ -735,6 +761,61 @@ module tb_mnt_dma #(
     scenario_end(100000);
   endtask
 
+  // One bit of the data register flipped while its beat waits for WREADY, a data bit of a byte
+  // without a strobe so that memory is unchanged, or else a bit of its code. Called after the
+  // inputs of the cycle are driven.
+  task automatic flip_w_register();
+    int b;
+    int k;
+    logic [STRB_W-1:0] strb;
+    strb = u_dut.u_wr.w_strb_q;
+    b = -1;
+    for (int n = 0; n < N; n++) if (!strb[n] && (b < 0 || rng.chance(50))) b = n;
+    if (b >= 0) begin
+      k = 8 * b + int'(rng.range(0, 7));
+      u_dut.u_wr.w_data_q[k] = !u_dut.u_wr.w_data_q[k];
+      sb.w_exp[0].data[k] = !sb.w_exp[0].data[k];
+    end else begin
+      k = int'(rng.range(0, N));
+      u_dut.u_wr.u_wd_check.w_code_q[k] = !u_dut.u_wr.u_wd_check.w_code_q[k];
+    end
+    reg_flips++;
+    reg_flips_owed++;
+  endtask
+
+  // beats with a bad code among random writes, and flips of the data register
+  task automatic scen_write_code();
+    int flips = 0;
+    bit pick;
+    scenario_start("write_code");
+    // a flipped data register changes WDATA under WVALID, as a real upset would
+    $assertoff(0, u_dut.u_mnt_dma_chk.a_w_stable);
+    $assertoff(0, u_dut.u_mnt_dma_chk.a_wd_code);
+    $assertoff(0, u_dut.u_mnt_dma_chk.a_wd_in_good);
+    $assertoff(0, u_dut.u_mnt_dma_chk.a_wd_reg_good);
+    knobs_random();
+    mem.wready_pct = int'(rng.range(30, 70));
+    wdrv.code_bad_pct = 10;
+    add_writes(wr_base(21), 150, 20, 30);
+    while (!all_drained() && !watchdog_fired) begin
+      @(negedge clk);
+      #1;
+      pick = rng.chance(20);
+      if (axi_wvalid && !axi_wready && !u_dut.u_wr.u_wd_check.w_reported_q && flips < 30 && pick)
+      begin
+        flip_w_register();
+        flips++;
+      end
+    end
+    wdrv.code_bad_pct = 0;
+    scenario_end(100000);
+    if (reg_flips_owed != 0) tb_fail($sformatf("%0d register flips not flagged", reg_flips_owed));
+    $asserton(0, u_dut.u_mnt_dma_chk.a_w_stable);
+    $asserton(0, u_dut.u_mnt_dma_chk.a_wd_code);
+    $asserton(0, u_dut.u_mnt_dma_chk.a_wd_in_good);
+    $asserton(0, u_dut.u_mnt_dma_chk.a_wd_reg_good);
+  endtask
+
   // read errors stream while write errors wait for the report port
   task automatic scen_error_collision();
     int unsigned page_beats = PAGE_BYTES / N;
@@ -787,6 +868,7 @@ module tb_mnt_dma #(
     scen_write_basic();
     scen_write_random();
     scen_write_errors();
+    scen_write_code();
     scen_error_collision();
     scen_mixed();
     scen_read_throughput();
@@ -799,8 +881,10 @@ module tb_mnt_dma #(
         "dma stimulus: %0d read and %0d write requests split at 4 KiB, %0d error reports, %0d write done pulses",
         sb.total_rd_splits, sb.total_wr_splits, sb.reports_seen, sb.total_dones);
     $display("dma read error reports dropped for a write error held %0d times", sb.rd_err_drops);
+    $display("dma write data: %0d beats taken with a bad code, %0d data register flips",
+             code_bad_taken, reg_flips);
     if (sb.total_rd_splits == 0 || sb.total_wr_splits == 0 || sb.reports_seen == 0 ||
-        sb.total_dones == 0)
+        sb.total_dones == 0 || code_bad_taken == 0 || reg_flips == 0)
       tb_fail("part of the stimulus never ran");
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || sb.errors != 0 || tb_errors != 0) $fatal(1, "dma testbench failed");

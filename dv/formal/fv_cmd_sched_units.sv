@@ -181,6 +181,7 @@ module fv_cmd_sched_units #(
       .out_cmd_written_i          (out_cmd_written_i),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
+      .out_cmd_drain_fault_src_i  (2'b01),
       .tile_armed_i                (tile_armed),
       .tile_older_i                (tile_older),
       .tile_pass_i                (tile_pass),

@@ -8,6 +8,8 @@ module fv_dma_wr (
     input logic wd_valid_i,
     input logic [63:0] wd_data_i,
     input logic [7:0] wd_strb_i,
+    input logic wd_last_i,
+    input logic [8:0] wd_code_i,
     input logic axi_awready_i,
     input logic axi_wready_i,
     input logic [1:0] axi_bresp_i,
@@ -40,6 +42,8 @@ module fv_dma_wr (
   logic err_decerr;
   logic [31:0] err_addr;
   logic idle;
+  logic in_bad;
+  logic reg_bad;
 
   wire check_fail;
 
@@ -58,6 +62,10 @@ module fv_dma_wr (
       .wd_ready_o   (wd_ready),
       .wd_data_i    (wd_data_i),
       .wd_strb_i    (wd_strb_i),
+      .wd_last_i    (wd_last_i),
+      .wd_code_i    (wd_code_i),
+      .wd_in_bad_o  (in_bad),
+      .wd_reg_bad_o (reg_bad),
       .done_o       (done),
       .axi_awaddr_o (awaddr),
       .axi_awlen_o  (awlen),
@@ -102,6 +110,10 @@ module fv_dma_wr (
   logic wd_hs_q;
   logic [63:0] wd_data_q;
   logic [7:0] wd_strb_q;
+  logic wd_last_q;
+  logic [8:0] wd_code_q;
+  logic in_bad_q;
+  logic reg_bad_q;
   logic awvalid_q;
   logic awready_q;
   logic [31:0] awaddr_q;
@@ -125,6 +137,10 @@ module fv_dma_wr (
     wd_hs_q <= wd_valid_i && wd_ready;
     wd_data_q <= wd_data_i;
     wd_strb_q <= wd_strb_i;
+    wd_last_q <= wd_last_i;
+    wd_code_q <= wd_code_i;
+    in_bad_q <= in_bad;
+    reg_bad_q <= reg_bad;
     awvalid_q <= awvalid;
     awready_q <= axi_awready_i;
     awaddr_q <= awaddr;
@@ -164,7 +180,8 @@ module fv_dma_wr (
         assume (req_valid_i && req_addr_i == req_addr_q && req_len_i == req_len_q);
       end
       if (wd_valid_q && !wd_hs_q) begin
-        assume (wd_valid_i && wd_data_i == wd_data_q && wd_strb_i == wd_strb_q);
+        assume (wd_valid_i && wd_data_i == wd_data_q && wd_strb_i == wd_strb_q &&
+                wd_last_i == wd_last_q && wd_code_i == wd_code_q);
       end
       if (abort_q && !abort_i) assume (idle_q && client_owed_q == 0);
     end
@@ -315,6 +332,38 @@ module fv_dma_wr (
     end
   end
 
+  // the client's own requests, for the last flag that a beat's code must carry
+  logic [3:0] client_len_q[32];
+  logic [4:0] client_wr_q;
+  logic [4:0] client_rd_q;
+  logic [3:0] client_beat_q;
+  wire client_last = client_beat_q == client_len_q[client_rd_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      client_wr_q <= '0;
+      client_rd_q <= '0;
+      client_beat_q <= '0;
+    end else begin
+      if (req_hs) begin
+        client_len_q[client_wr_q] <= req_len_i;
+        client_wr_q <= client_wr_q + 1'b1;
+      end
+      if (wd_hs) begin
+        client_beat_q <= client_last ? 4'd0 : client_beat_q + 1'b1;
+        if (client_last) client_rd_q <= client_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // the code of a beat: the parity of each byte with its strobe, and a copy of last that must
+  // match the client's flag and the beat's place in its request
+  logic [7:0] wd_parity;
+  always_comb begin
+    for (int b = 0; b < 8; b++) wd_parity[b] = ^{wd_data_i[8*b+:8], wd_strb_i[b]};
+  end
+  wire wd_bad_expect = wd_code_i[7:0] != wd_parity || wd_code_i[8] != wd_last_i ||
+      wd_code_i[8] != client_last;
+
   // one tracked beat
   logic beat_q;
   logic [9:0] beat_ahead_q;
@@ -331,17 +380,25 @@ module fv_dma_wr (
       if (abort_i || beat_out) beat_q <= 1'b0;
       else if (w_hs) beat_ahead_q <= beat_ahead_q - 1'b1;
     end else if (mark_beat_i && wd_take) begin
-      // a beat goes from the client straight into the data register
+      // a beat goes from the client straight into the data register, with no strobe when its
+      // code fails
       beat_q <= 1'b1;
       beat_ahead_q <= 10'(wvalid) - 10'(w_hs);
       beat_data_q <= wd_data_i;
-      beat_strb_q <= wd_strb_i;
+      beat_strb_q <= wd_bad_expect ? 8'h00 : wd_strb_i;
     end
   end
 
   always_comb begin
     if (!init_q) begin
       no_check_fail: assert (!check_fail);
+
+      // write data checks: a flag only with a beat taken or a beat presented, once per beat, and
+      // a beat that failed as it was taken writes no byte
+      in_bad_taken: assert (!in_bad || wd_hs);
+      reg_bad_valid: assert (!reg_bad || wvalid);
+      if (in_bad_q) in_bad_strobes: assert (wvalid && wstrb == 8'h00);
+      if (w_held && reg_bad_q) reg_bad_once: assert (!reg_bad);
 
       // at most eight writes outstanding
       outstanding: assert (aw_open_q <= OUT_MAX);
@@ -389,6 +446,9 @@ module fv_dma_wr (
       done_soon: assert (!track_q || track_wait_q <= DONE_MAX);
 `endif
       done_counted: assert (!done || done_owed_q != 0 || abort_q);
+
+      // every beat taken outside abort is flagged exactly when its code fails
+      if (wd_take) in_bad_code: assert (in_bad == wd_bad_expect);
 `endif
 
       // no new address once the abort is seen

@@ -3,7 +3,7 @@ module sim_dma_wr;
   localparam int N = 8;
   localparam int CYCLES = 40000;
   localparam int OUT_MAX = 8;
-  localparam int PROPS = 15;
+  localparam int PROPS = 16;
   localparam int DONE_MAX = 3;
   localparam int CLIENT_BEATS = 32;
   localparam int ERR_WAIT_MAX = 32;
@@ -33,6 +33,10 @@ module sim_dma_wr;
   logic wd_ready;
   logic [63:0] wd_data;
   logic [7:0] wd_strb;
+  logic wd_last;
+  logic [8:0] wd_code;
+  logic in_bad;
+  logic reg_bad;
   logic done;
   logic [31:0] awaddr;
   logic [7:0] awlen;
@@ -67,6 +71,10 @@ module sim_dma_wr;
       .wd_ready_o   (wd_ready),
       .wd_data_i    (wd_data),
       .wd_strb_i    (wd_strb),
+      .wd_last_i    (wd_last),
+      .wd_code_i    (wd_code),
+      .wd_in_bad_o  (in_bad),
+      .wd_reg_bad_o (reg_bad),
       .done_o       (done),
       .axi_awaddr_o (awaddr),
       .axi_awlen_o  (awlen),
@@ -114,26 +122,41 @@ module sim_dma_wr;
   int req_weight;
   int beats_owed;
   int abort_left;
+  int request_beats[$];
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
       wd_valid <= 1'b0;
       beats_owed <= 0;
+      request_beats = {};
     end else begin
       automatic int owed = beats_owed;
       automatic logic [3:0] len = 4'($urandom_range(15));
-      if (req_hs) owed += int'(req_len) + 1;
-      if (wd_hs) owed--;
+      automatic logic [63:0] data = {$urandom, $urandom};
+      automatic logic [7:0] strb = $urandom;
+      if (req_hs) begin
+        owed += int'(req_len) + 1;
+        request_beats.push_back(int'(req_len) + 1);
+      end
+      if (wd_hs) begin
+        owed--;
+        request_beats[0]--;
+        if (request_beats[0] == 0) void'(request_beats.pop_front());
+      end
       if (!req_valid || req_ready) begin
         req_valid <= $urandom_range(99) < req_weight && owed + int'(len) + 1 <= CLIENT_BEATS &&
             !(abort && abort_left == 0);
         req_addr <= pick_addr();
         req_len <= len;
       end
+      // every beat carries a good code
       if (!wd_valid || wd_ready) begin
         wd_valid <= owed != 0;
-        wd_data <= {$urandom, $urandom};
-        wd_strb <= $urandom;
+        wd_data <= data;
+        wd_strb <= strb;
+        wd_last <= request_beats.size() != 0 && request_beats[0] == 1;
+        for (int b = 0; b < 8; b++) wd_code[b] <= ^{data[8*b+:8], strb[b]};
+        wd_code[8] <= request_beats.size() != 0 && request_beats[0] == 1;
       end
       beats_owed <= owed;
     end
@@ -342,7 +365,8 @@ module sim_dma_wr;
   int hits[PROPS];
   string names[PROPS] = '{"outstanding", "burst_shape", "aw_stable", "w_stable", "requested",
                           "w_no_wait", "w_last", "w_order", "aw_order", "done_order",
-                          "abort_quiet", "idle_true", "done_soon", "take_issued", "err_wait"};
+                          "abort_quiet", "idle_true", "done_soon", "take_issued", "err_wait",
+                          "wd_clean"};
 
   default clocking cb @(posedge clk);
   endclocking
@@ -368,6 +392,7 @@ module sim_dma_wr;
   done_soon: assert property (done_wait <= DONE_MAX) else fails[12]++;
   take_issued: assert property (!taken_early) else fails[13]++;
   err_wait: assert property (err_run <= ERR_WAIT_MAX) else fails[14]++;
+  wd_clean: assert property (!in_bad && !reg_bad) else fails[15]++;
 
   cover property (aw_open == OUT_MAX) hits[0]++;
   cover property (awvalid && 10'(awaddr[11:3]) + 10'(awlen) == 10'd511) hits[1]++;
@@ -384,6 +409,7 @@ module sim_dma_wr;
   cover property (done_want && done_wait != 0) hits[12]++;
   cover property (wd_hs && !abort) hits[13]++;
   cover property (err_first) hits[14]++;
+  cover property (w_hs && wlast) hits[15]++;
 
   task automatic report();
     int passed = 0;

@@ -99,6 +99,7 @@ module mnt_cmd (
     out_cmd_written_kgroup_i,
     out_cmd_drain_fault_i,
     out_cmd_drain_fault_pixel_i,
+    out_cmd_drain_fault_src_i,
     cmd_arr_bank_feed_o
 );
 
@@ -232,6 +233,7 @@ module mnt_cmd (
   input wire [KG_W-1:0] out_cmd_written_kgroup_i;
   input wire out_cmd_drain_fault_i;
   input wire [PIX_W-1:0] out_cmd_drain_fault_pixel_i;
+  input wire [1:0] out_cmd_drain_fault_src_i;
   output wire [1:0] cmd_arr_bank_feed_o;
 
   // queue
@@ -519,6 +521,7 @@ module mnt_cmd (
       .out_cmd_written_i          (out_cmd_written_i),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
+      .out_cmd_drain_fault_src_i  (out_cmd_drain_fault_src_i),
       .tile_armed_i               (tile_armed),
       .tile_older_i               (tile_older),
       .tile_pass_i                (tile_pass),

@@ -29,6 +29,7 @@ module mnt_cmd_bank (
     out_cmd_written_i,
     out_cmd_drain_fault_i,
     out_cmd_drain_fault_pixel_i,
+    out_cmd_drain_fault_src_i,
     tile_armed_i,
     tile_older_i,
     tile_pass_i,
@@ -67,6 +68,7 @@ module mnt_cmd_bank (
   localparam integer TILE_W = KG_W + TILE_LOW_W + LAYER_TILE_W + 2 * DIM_W + PIX_CNT_W;
   localparam integer DRAIN_W = TILE_W + 2;
   localparam [ACC_W-1:0] DRAIN_SYNDROME = 1 << CHK_SRC_DRAIN;
+  localparam [ACC_W-1:0] OUTPUT_SYNDROME = 1 << CHK_SRC_OUTPUT;
   localparam [ACC_W-1:0] TILE_SYNDROME = 1 << TMO_SRC_TILE;
   localparam [ACC_W-1:0] STALL_SYNDROME = 1 << TMO_SRC_STALL;
   localparam [ACC_W-1:0] CHECK_SYNDROME = 1 << CHK_SRC_SCHED;
@@ -111,6 +113,7 @@ module mnt_cmd_bank (
   input wire out_cmd_written_i;
   input wire out_cmd_drain_fault_i;
   input wire [PIX_W-1:0] out_cmd_drain_fault_pixel_i;
+  input wire [1:0] out_cmd_drain_fault_src_i;
 
   input wire [BANKS-1:0] tile_armed_i;
   input wire tile_older_i;
@@ -186,10 +189,12 @@ module mnt_cmd_bank (
   reg complete_written_s1;
   reg complete_fault_s1;
   reg [PIX_W-1:0] complete_pixel_s1;
+  reg [1:0] complete_src_s1;
   reg complete_s2;
   reg complete_written_s2;
   reg complete_fault_s2;
   reg [PIX_W-1:0] complete_pixel_s2;
+  reg [1:0] complete_src_s2;
 
   // verdict stage
   reg vrd_valid_s1;
@@ -361,9 +366,11 @@ module mnt_cmd_bank (
   always @(posedge clk_i) begin
     if (out_cmd_drain_fault_i) begin
       complete_pixel_s1 <= out_cmd_drain_fault_pixel_i;
+      complete_src_s1   <= out_cmd_drain_fault_src_i;
     end
     if (complete_fault_s1) begin
       complete_pixel_s2 <= complete_pixel_s1;
+      complete_src_s2   <= complete_src_s1;
     end
   end
 
@@ -543,6 +550,10 @@ module mnt_cmd_bank (
   wire [ACC_W-1:0] tmo_syndrome = tmo_check_q ? CHECK_SYNDROME : bound_syndrome;
   wire [ACC_W-1:0] bank_syndrome = tmo_push ? tmo_syndrome : vrd_syndrome_s1;
 
+  // a failed drain names the drain re-check, an output check or both
+  wire [ACC_W-1:0] drain_syndrome = (complete_src_s2[0] ? DRAIN_SYNDROME : {ACC_W{1'b0}}) |
+      (complete_src_s2[1] ? OUTPUT_SYNDROME : {ACC_W{1'b0}});
+
   wire [KG_W-1:0] log_group = drain_fault ? done_group : bank_group;
   wire [CH_W-1:0] group_channel = {{(CH_W - KG_W) {1'b0}}, log_group} << LOG_N;
   wire [LOG_N-1:0] log_lane = drain_fault ? {LOG_N{1'b0}} : bank_lane;
@@ -554,7 +565,7 @@ module mnt_cmd_bank (
   assign log_retry_o = drain_fault ? done_second : bank_second;
   assign log_kind_o = drain_fault ? VRD_CHECKER : bank_kind;
   assign log_pixel_o = drain_fault ? {done_tile, complete_pixel_s2} : {bank_tile, bank_pixel};
-  assign log_syndrome_o = drain_fault ? DRAIN_SYNDROME : bank_syndrome;
+  assign log_syndrome_o = drain_fault ? drain_syndrome : bank_syndrome;
 
   // a non-clean tile counts as corrected once it is written
   assign corrected_o = complete_written_s2 && done_noclean && !done_bad;

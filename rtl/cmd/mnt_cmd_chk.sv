@@ -65,6 +65,7 @@ module mnt_cmd_chk #(
     input logic [            8:0] out_cmd_written_kgroup_i,
     input logic                   out_cmd_drain_fault_i,
     input logic [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_i,
+    input logic [            1:0] out_cmd_drain_fault_src_i,
 
     input logic [ 4:0] queue_level,
     input logic        queue_pop,
@@ -429,10 +430,12 @@ module mnt_cmd_chk #(
   // a drain fault is logged as a CHECKER entry of the drain re-check, then retried, or ends
   // the layer as uncorrectable on the second attempt
   localparam logic [31:0] DRAIN_SYNDROME = 32'(1) << CHK_SRC_DRAIN;
+  localparam logic [31:0] OUTPUT_SYNDROME = 32'(1) << CHK_SRC_OUTPUT;
   logic [3:1] fault_q;
   logic [3:1] second_q;
   logic [2:1] abort_q;
   logic [PIX_W-1:0] fault_pixel_q[1:2];
+  logic [1:0] fault_src_q[1:2];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q  <= '0;
@@ -444,6 +447,8 @@ module mnt_cmd_chk #(
       abort_q <= {abort_q[1], cmd_abort_o};
       fault_pixel_q[1] <= out_cmd_drain_fault_pixel_i;
       fault_pixel_q[2] <= fault_pixel_q[1];
+      fault_src_q[1] <= out_cmd_drain_fault_src_i;
+      fault_src_q[2] <= fault_src_q[1];
     end
   end
 
@@ -453,7 +458,8 @@ module mnt_cmd_chk #(
   assert property (out_cmd_drain_fault_i && !cmd_abort_o |-> out_order.size() > 0);
   a_drain_fault_log :
   assert property (fault_q[2] |-> abort_q[1] || cmd_abort_o ||
-      (log_push && log_push_kind == VRD_CHECKER && log_push_syndrome == DRAIN_SYNDROME &&
+      (log_push && log_push_kind == VRD_CHECKER && log_push_syndrome ==
+       ((fault_src_q[2][0] ? DRAIN_SYNDROME : 0) | (fault_src_q[2][1] ? OUTPUT_SYNDROME : 0)) &&
        log_push_retry == second_q[2] && log_push_pixel[PIX_W-1:0] == fault_pixel_q[2]));
   a_drain_fault_uncorr :
   assert property (fault_q[3] && second_q[3] |-> fault_o || abort_q[1] || abort_q[2]);
@@ -591,6 +597,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .out_cmd_written_kgroup_i(out_cmd_written_kgroup_i),
     .out_cmd_drain_fault_i(out_cmd_drain_fault_i),
     .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
+    .out_cmd_drain_fault_src_i(out_cmd_drain_fault_src_i),
     .queue_level(queue_level),
     .queue_pop(queue_pop),
     .log_level(log_level),

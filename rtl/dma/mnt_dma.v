@@ -70,10 +70,10 @@ module mnt_dma #(
     output wire           dma_out_wd_ready_o,
     input  wire [8*N-1:0] out_dma_wd_data_i,
     input  wire [  N-1:0] out_dma_wd_strb_i,
-    // beat count comes from the request, last is only checked by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire           out_dma_wd_last_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    N:0] out_dma_wd_code_i,
+    output wire           dma_out_wd_in_bad_o,
+    output wire           dma_out_wd_reg_bad_o,
     output wire           dma_out_wr_done_o,
 
     output wire        dma_cmd_err_valid_o,
@@ -185,6 +185,10 @@ module mnt_dma #(
       .wd_ready_o   (dma_out_wd_ready_o),
       .wd_data_i    (out_dma_wd_data_i),
       .wd_strb_i    (out_dma_wd_strb_i),
+      .wd_last_i    (out_dma_wd_last_i),
+      .wd_code_i    (out_dma_wd_code_i),
+      .wd_in_bad_o  (dma_out_wd_in_bad_o),
+      .wd_reg_bad_o (dma_out_wd_reg_bad_o),
       .done_o       (dma_out_wr_done_o),
       .axi_awaddr_o (axi_awaddr_o),
       .axi_awlen_o  (axi_awlen_o),

@@ -48,6 +48,9 @@ module mnt_dma_chk #(
     input logic [8*N-1:0] out_dma_wd_data_i,
     input logic [  N-1:0] out_dma_wd_strb_i,
     input logic           out_dma_wd_last_i,
+    input logic [    N:0] out_dma_wd_code_i,
+    input logic           dma_out_wd_in_bad_o,
+    input logic           dma_out_wd_reg_bad_o,
 
     input logic       dma_cmd_err_valid_o,
     input logic [3:0] dma_cmd_err_code_o,
@@ -272,6 +275,35 @@ module mnt_dma_chk #(
   a_wd_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wd_valid_i && !cmd_abort_i &&
       wd_len_q.size() > 0 |-> out_dma_wd_last_i == wd_expect_last);
+  // write data code: every beat offered carries the code of its bytes, strobes and last flag, a
+  // beat is flagged as taken exactly when that code fails, and a flagged beat writes no byte
+  logic [N:0] wd_code_expect;
+  always_comb begin
+    for (int b = 0; b < N; b++) begin
+      wd_code_expect[b] = ^{out_dma_wd_data_i[8*b+:8], out_dma_wd_strb_i[b]};
+    end
+    wd_code_expect[N] = out_dma_wd_last_i;
+  end
+  wire wd_code_bad = out_dma_wd_code_i != wd_code_expect ||
+      (wd_len_q.size() > 0 && out_dma_wd_code_i[N] != wd_expect_last);
+  a_wd_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wd_valid_i |->
+      out_dma_wd_code_i == wd_code_expect);
+  a_wd_in_good :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dma_out_wd_in_bad_o);
+  a_wd_reg_good :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dma_out_wd_reg_bad_o);
+  a_wd_in_bad_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_out_wd_in_bad_o |-> wd_hs);
+  a_wd_in_bad_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_hs && !cmd_abort_i |->
+      dma_out_wd_in_bad_o == wd_code_bad);
+  a_wd_in_bad_strobes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_out_wd_in_bad_o |=>
+      axi_wvalid_o && axi_wstrb_o == '0);
+  a_wd_reg_bad_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_out_wd_reg_bad_o |-> axi_wvalid_o);
+
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rvalid_i |->
       axi_rid_i < 4 && rd_out_id[axi_rid_i[1:0]] > 0);
@@ -383,6 +415,9 @@ bind mnt_dma mnt_dma_chk #(
     .out_dma_wd_data_i   (out_dma_wd_data_i),
     .out_dma_wd_strb_i   (out_dma_wd_strb_i),
     .out_dma_wd_last_i   (out_dma_wd_last_i),
+    .out_dma_wd_code_i   (out_dma_wd_code_i),
+    .dma_out_wd_in_bad_o (dma_out_wd_in_bad_o),
+    .dma_out_wd_reg_bad_o(dma_out_wd_reg_bad_o),
     .dma_cmd_err_valid_o (dma_cmd_err_valid_o),
     .dma_cmd_err_code_o  (dma_cmd_err_code_o),
     .dma_cmd_err_client_o(dma_cmd_err_client_o),

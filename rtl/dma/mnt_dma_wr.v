@@ -19,6 +19,10 @@ module mnt_dma_wr #(
     output wire           wd_ready_o,
     input  wire [8*N-1:0] wd_data_i,
     input  wire [  N-1:0] wd_strb_i,
+    input  wire           wd_last_i,
+    input  wire [    N:0] wd_code_i,
+    output wire           wd_in_bad_o,
+    output wire           wd_reg_bad_o,
     output wire           done_o,
 
     output wire [   31:0] axi_awaddr_o,
@@ -178,7 +182,9 @@ module mnt_dma_wr #(
   wire send_clear = (queue_send_q == queue_issue_q) || send_held;
   wire send_free = !send_clear && (!w_valid_q || axi_wready_i);
   wire send_go = send_free && wd_valid_i;
-  wire send_end = send_go && (send_cnt_q == send_len);
+  wire send_at_end = (send_cnt_q == send_len);
+  wire send_end = send_go && send_at_end;
+  wire send_final = queue_final_q[queue_send_q[QUEUE_IDX_W-1:0]];
 
   // under abort, beats of bursts that were never issued are taken and dropped
   assign wd_ready_o = send_free || (abort_i && send_clear);
@@ -302,12 +308,35 @@ module mnt_dma_wr #(
     end
   end
 
+  // a beat whose code fails as it is taken writes no byte, but its burst needs it
+  wire wd_bad;
   always @(posedge clk_i) begin
     if (send_go) begin
       w_data_q <= wd_data_i;
-      w_strb_q <= wd_strb_i;
+      w_strb_q <= wd_bad ? {STRB_W{1'b0}} : wd_strb_i;
     end
   end
+
+  mnt_dma_wd_check #(
+      .N(N)
+  ) u_wd_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (send_go),
+      .take_end_i  (send_at_end),
+      .take_final_i(send_final),
+      .wd_data_i   (wd_data_i),
+      .wd_strb_i   (wd_strb_i),
+      .wd_last_i   (wd_last_i),
+      .wd_code_i   (wd_code_i),
+      .wd_bad_o    (wd_bad),
+      .w_valid_i   (w_valid_q),
+      .w_data_i    (w_data_q),
+      .w_strb_i    (w_strb_q),
+      .w_last_i    (w_last_q),
+      .in_bad_o    (wd_in_bad_o),
+      .reg_bad_o   (wd_reg_bad_o)
+  );
 
   // response queue, bready falls only while a held error waits for the report port
   always @(posedge clk_i or negedge rst_ni) begin

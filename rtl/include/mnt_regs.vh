@@ -80,6 +80,7 @@ localparam integer CHK_SRC_EXIT = 2;
 localparam integer CHK_SRC_SIDEBAND = 3;
 localparam integer CHK_SRC_DRAIN = 4;
 localparam integer CHK_SRC_SCHED = 5;
+localparam integer CHK_SRC_OUTPUT = 6;
 localparam integer CHK_SRC_W = 4;
 
 // progress bounds, reported in the syndrome field of a TIMEOUT entry

@@ -69,7 +69,12 @@ module mnt_out #(
     output wire [8:0] out_cmd_written_kgroup_o,
 
     output wire                   out_cmd_drain_fault_o,
-    output wire [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_o
+    output wire [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_o,
+
+    output wire [N:0] out_dma_wd_code_o,
+    input  wire       dma_out_wd_in_bad_i,
+    input  wire       dma_out_wd_reg_bad_i,
+    output wire [1:0] out_cmd_drain_fault_src_o
 );
 
   // shared sizes, only some are used here
@@ -411,50 +416,67 @@ module mnt_out #(
   assign beat_last = raw_out_valid ? raw_last_s1 : int_out_meta[INT_LAST];
   assign beat_end  = raw_out_valid ? raw_end_s1 : 1'b1;
 
+  // beat code, the parity of each byte with its strobe and a copy of last
+  wire [N:0] beat_code;
+  wire beat_bad = 1'b0;
+  genvar c;
+  generate
+    for (c = 0; c < N; c = c + 1) begin : g_code
+      assign beat_code[c] = ^{beat_data[8*c+:8], beat_strb[c]};
+    end
+  endgenerate
+  assign beat_code[N] = beat_last;
+
   mnt_out_wr #(
       .N         (N),
       .BEAT_DEPTH(BEAT_DEPTH),
       .REQ_DEPTH (REQ_DEPTH),
       .TILE_DEPTH(TILE_DEPTH)
   ) u_wr (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cmd_layer_start_i (cmd_layer_start_i),
-      .cmd_abort_i       (cmd_abort_i),
-      .req_push_i        (req_push),
-      .req_addr_i        (req_addr),
-      .req_len_i         (req_len),
-      .req_count_o       (req_count),
-      .tile_push_i       (tile_push),
-      .tile_kgroup_i     (tile_kgroup),
-      .beat_push_i       (beat_push),
-      .beat_data_i       (beat_data),
-      .beat_strb_i       (beat_strb),
-      .beat_last_i       (beat_last),
-      .beat_end_i        (beat_end),
-      .beat_pop_o        (beat_pop),
-      .beat_drop_o       (beat_drop),
-      .res_valid_i       (res_valid),
-      .res_bad_i         (res_bad),
-      .res_tile_last_i   (res_tile_last),
-      .res_pixel_i       (res_pixel),
-      .res_pop_o         (res_pop),
-      .out_dma_wr_valid_o(out_dma_wr_valid_o),
-      .dma_out_wr_ready_i(dma_out_wr_ready_i),
-      .out_dma_wr_addr_o (out_dma_wr_addr_o),
-      .out_dma_wr_len_o  (out_dma_wr_len_o),
-      .out_dma_wd_valid_o(out_dma_wd_valid_o),
-      .dma_out_wd_ready_i(dma_out_wd_ready_i),
-      .out_dma_wd_data_o (out_dma_wd_data_o),
-      .out_dma_wd_strb_o (out_dma_wd_strb_o),
-      .out_dma_wd_last_o (out_dma_wd_last_o),
-      .dma_out_wr_done_i (dma_out_wr_done_i),
-      .written_o         (written),
-      .written_kgroup_o  (out_cmd_written_kgroup_o),
-      .fault_o           (drain_fault),
-      .fault_pixel_o     (out_cmd_drain_fault_pixel_o),
-      .quiet_o           (wr_quiet),
-      .idle_o            (wr_idle)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cmd_layer_start_i   (cmd_layer_start_i),
+      .cmd_abort_i         (cmd_abort_i),
+      .req_push_i          (req_push),
+      .req_addr_i          (req_addr),
+      .req_len_i           (req_len),
+      .req_count_o         (req_count),
+      .tile_push_i         (tile_push),
+      .tile_kgroup_i       (tile_kgroup),
+      .beat_push_i         (beat_push),
+      .beat_data_i         (beat_data),
+      .beat_strb_i         (beat_strb),
+      .beat_last_i         (beat_last),
+      .beat_end_i          (beat_end),
+      .beat_code_i         (beat_code),
+      .beat_bad_i          (beat_bad),
+      .beat_pop_o          (beat_pop),
+      .beat_drop_o         (beat_drop),
+      .res_valid_i         (res_valid),
+      .res_bad_i           (res_bad),
+      .res_tile_last_i     (res_tile_last),
+      .res_pixel_i         (res_pixel),
+      .res_pop_o           (res_pop),
+      .out_dma_wr_valid_o  (out_dma_wr_valid_o),
+      .dma_out_wr_ready_i  (dma_out_wr_ready_i),
+      .out_dma_wr_addr_o   (out_dma_wr_addr_o),
+      .out_dma_wr_len_o    (out_dma_wr_len_o),
+      .out_dma_wd_valid_o  (out_dma_wd_valid_o),
+      .dma_out_wd_ready_i  (dma_out_wd_ready_i),
+      .out_dma_wd_data_o   (out_dma_wd_data_o),
+      .out_dma_wd_strb_o   (out_dma_wd_strb_o),
+      .out_dma_wd_last_o   (out_dma_wd_last_o),
+      .out_dma_wd_code_o   (out_dma_wd_code_o),
+      .dma_out_wd_in_bad_i (dma_out_wd_in_bad_i),
+      .dma_out_wd_reg_bad_i(dma_out_wd_reg_bad_i),
+      .dma_out_wr_done_i   (dma_out_wr_done_i),
+      .written_o           (written),
+      .written_kgroup_o    (out_cmd_written_kgroup_o),
+      .fault_o             (drain_fault),
+      .fault_pixel_o       (out_cmd_drain_fault_pixel_o),
+      .fault_src_o         (out_cmd_drain_fault_src_o),
+      .quiet_o             (wr_quiet),
+      .idle_o              (wr_idle)
   );
 
   wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|int_valid_q) &&

@@ -74,7 +74,19 @@ module mnt_out_chk #(
     input logic                            tile_push,
     input logic [$clog2(TILE_DEPTH+1)-1:0] tile_count,
     input logic                            beat_push,
-    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count,
+
+    input logic [N:0] out_dma_wd_code_o,
+    input logic       dma_out_wd_in_bad_i,
+    input logic       dma_out_wd_reg_bad_i,
+    input logic [1:0] out_cmd_drain_fault_src_o,
+
+    input logic                            wtrack_present,
+    input logic                            wtrack_found,
+    input logic                            wtrack_hit,
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] wtrack_hit_owed,
+    input logic [    $clog2(TILE_DEPTH):0] wtrack_in_ptr,
+    input logic [    $clog2(TILE_DEPTH):0] wtrack_hit_ptr
 );
 
   // shared sizes, only some are used here
@@ -428,8 +440,11 @@ module mnt_out_chk #(
           (walk_seq_q.size() == 0 || walk_seq_q[0] > drain_q[0].seq);
       written_match = (drain_q[0].kgroup == out_cmd_written_kgroup_o) && (written_pending > 0) &&
           !fail_pixel.exists(int'(drain_q[0].seq));
-      fault_match = (written_pending > 0) && fail_pixel.exists(int'(drain_q[0].seq)) &&
-          fail_pixel[int'(drain_q[0].seq)] == int'(out_cmd_drain_fault_pixel_o);
+      // an output check names no column identity, and its pixel may come first
+      fault_match = (written_pending > 0) &&
+          (out_cmd_drain_fault_src_o[1] ||
+           (fail_pixel.exists(int'(drain_q[0].seq)) &&
+            fail_pixel[int'(drain_q[0].seq)] == int'(out_cmd_drain_fault_pixel_o)));
     end
     if (drain_q.size() > written_pending) begin
       free_match = (drain_q[written_pending].bank == out_cmd_bank_free_bank_o);
@@ -605,6 +620,33 @@ module mnt_out_chk #(
   a_tile_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tile_push |-> int'(tile_count) < TILE_DEPTH);
 
+  // write data code of the buffer head, the failure source and the tile of each DMA beat
+  logic [N:0] wd_code_expect;
+  always_comb begin
+    for (int b = 0; b < N; b++) begin
+      wd_code_expect[b] = ^{out_dma_wd_data_o[8*b+:8], out_dma_wd_strb_o[b]};
+    end
+    wd_code_expect[N] = out_dma_wd_last_o;
+  end
+  a_wd_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wd_valid_o |->
+      out_dma_wd_code_o == wd_code_expect);
+  a_wd_checks_good :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dma_out_wd_in_bad_i && !dma_out_wd_reg_bad_i);
+  a_fault_src :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_cmd_drain_fault_o |->
+      out_cmd_drain_fault_src_o != 2'b00);
+  a_wtrack_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_hs && live |-> wtrack_found);
+  wire [$clog2(TILE_DEPTH):0] wtrack_ended = wtrack_in_ptr - wtrack_hit_ptr;
+  a_wtrack_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wtrack_present |->
+      int'(wtrack_ended) < TILE_DEPTH);
+  a_wtrack_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wtrack_hit |->
+      wtrack_in_ptr != wtrack_hit_ptr && wtrack_hit_owed == 0);
+
 endmodule
 
 bind mnt_out mnt_out_chk #(
@@ -671,5 +713,15 @@ bind mnt_out mnt_out_chk #(
     .tile_push                  (tile_push),
     .tile_count                 (u_wr.tile_count),
     .beat_push                  (u_wr.beat_in),
-    .beat_count                 (u_wr.beat_count)
+    .beat_count                 (u_wr.beat_count),
+    .out_dma_wd_code_o          (out_dma_wd_code_o),
+    .dma_out_wd_in_bad_i        (dma_out_wd_in_bad_i),
+    .dma_out_wd_reg_bad_i       (dma_out_wd_reg_bad_i),
+    .out_cmd_drain_fault_src_o  (out_cmd_drain_fault_src_o),
+    .wtrack_present             (u_wr.present),
+    .wtrack_found               (u_wr.u_wtrack.take_found),
+    .wtrack_hit                 (u_wr.tile_hit),
+    .wtrack_hit_owed            (u_wr.u_wtrack.owed_q[u_wr.u_wtrack.hit_slot]),
+    .wtrack_in_ptr              (u_wr.u_wtrack.in_ptr_q),
+    .wtrack_hit_ptr             (u_wr.u_wtrack.hit_ptr_q)
 );

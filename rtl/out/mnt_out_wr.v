@@ -23,6 +23,8 @@ module mnt_out_wr #(
     input  wire [  N-1:0] beat_strb_i,
     input  wire           beat_last_i,
     input  wire           beat_end_i,
+    input  wire [    N:0] beat_code_i,
+    input  wire           beat_bad_i,
     output wire           beat_pop_o,
     output wire           beat_drop_o,
 
@@ -43,12 +45,16 @@ module mnt_out_wr #(
     output wire [8*N-1:0] out_dma_wd_data_o,
     output wire [  N-1:0] out_dma_wd_strb_o,
     output wire           out_dma_wd_last_o,
+    output wire [    N:0] out_dma_wd_code_o,
+    input  wire           dma_out_wd_in_bad_i,
+    input  wire           dma_out_wd_reg_bad_i,
 
     input  wire                   dma_out_wr_done_i,
     output wire                   written_o,
     output wire [            8:0] written_kgroup_o,
     output wire                   fault_o,
     output wire [$clog2(8*N)-1:0] fault_pixel_o,
+    output wire [            1:0] fault_src_o,
 
     output wire quiet_o,
     output wire idle_o
@@ -61,7 +67,9 @@ module mnt_out_wr #(
 
   localparam integer LEN_W = 4;
   localparam integer REQ_W = ADDR_W + LEN_W;
-  localparam integer BEAT_W = 1 + STRB_W + WORD_W;
+  localparam integer CODE_W = N + 1;
+  localparam integer BEAT_W = CODE_W + 1 + STRB_W + WORD_W;
+  localparam integer SRC_W = 2;
   localparam integer BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
   localparam integer REQ_CNT_W = $clog2(REQ_DEPTH + 1);
   localparam integer TILE_CNT_W = $clog2(TILE_DEPTH + 1);
@@ -70,11 +78,13 @@ module mnt_out_wr #(
   localparam integer VRD_PIXEL = VRD_BEATS + BEAT_CNT_W;
   localparam integer VRD_TILE_LAST = VRD_PIXEL + PIX_W;
   localparam integer VRD_DROP = VRD_TILE_LAST + 1;
-  localparam integer VRD_ENTRY_W = VRD_DROP + 1;
+  localparam integer VRD_SRC = VRD_DROP + 1;
+  localparam integer VRD_ENTRY_W = VRD_SRC + SRC_W;
   localparam integer END_REQS = 0;
   localparam integer END_PIXEL = END_REQS + PIX_CNT_W;
   localparam integer END_FAILED = END_PIXEL + PIX_W;
-  localparam integer END_ENTRY_W = END_FAILED + 1;
+  localparam integer END_SRC = END_FAILED + 1;
+  localparam integer END_ENTRY_W = END_SRC + SRC_W;
 
   // request queue head
   wire req_head_valid;
@@ -86,6 +96,7 @@ module mnt_out_wr #(
   wire vrd_head_valid;
   wire [VRD_ENTRY_W-1:0] vrd_head;
   wire [REQ_CNT_W-1:0] vrd_count;
+  wire [SRC_W-1:0] vrd_head_src = vrd_head[VRD_SRC+:SRC_W];
   wire vrd_head_drop = vrd_head[VRD_DROP];
   wire vrd_head_tile_last = vrd_head[VRD_TILE_LAST];
   wire [PIX_W-1:0] vrd_head_pixel = vrd_head[VRD_PIXEL+:PIX_W];
@@ -98,6 +109,7 @@ module mnt_out_wr #(
   wire end_head_valid;
   wire [END_ENTRY_W-1:0] end_head;
   wire [TILE_CNT_W-1:0] end_count;
+  wire [SRC_W-1:0] end_head_src = end_head[END_SRC+:SRC_W];
   wire end_head_failed = end_head[END_FAILED];
   wire [PIX_W-1:0] end_head_pixel = end_head[END_PIXEL+:PIX_W];
   wire [PIX_CNT_W-1:0] end_head_reqs = end_head[END_REQS+:PIX_CNT_W];
@@ -107,9 +119,10 @@ module mnt_out_wr #(
   wire [BEAT_W-1:0] beat_head;
   wire [BEAT_CNT_W-1:0] beat_count;
 
-  // gate
+  // gate, the failure source has the re-check in bit 0 and an output check in bit 1
   reg fail_q;
   reg [PIX_W-1:0] fail_pixel_q;
+  reg [SRC_W-1:0] fail_src_q;
   reg [BEAT_CNT_W-1:0] req_beats_q;
 
   // presented request
@@ -127,33 +140,41 @@ module mnt_out_wr #(
   reg [KG_W-1:0] written_kgroup_q;
   reg fault_q;
   reg [PIX_W-1:0] fault_pixel_q;
+  reg [SRC_W-1:0] fault_src_q;
 
   wire queue_flush = cmd_abort_i || cmd_layer_start_i;
 
-  // no beat of a pixel that failed its re-check, or of a later pixel of the tile, is buffered,
-  // and a beat whose result is missing counts as failed
+  // No beat of a pixel that failed its re-check or an output check, or of a later pixel of the
+  // tile, is buffered, and a beat whose result is missing counts as failed. The sources of every
+  // failure in the tile are kept, the pixel of the first.
   wire gate_in = beat_push_i && !cmd_abort_i;
-  wire gate_fail = fail_q || res_bad_i || !res_valid_i;
+  wire res_fail = res_bad_i || !res_valid_i;
+  wire gate_fail = fail_q || res_fail || beat_bad_i;
+  wire [SRC_W-1:0] gate_src = fail_src_q | {beat_bad_i, res_fail};
   wire beat_in = gate_in && !gate_fail;
   wire beat_drop = gate_in && gate_fail;
   wire pixel_end = gate_in && beat_end_i;
+  wire tile_end = pixel_end && res_tile_last_i;
   wire [BEAT_CNT_W-1:0] req_beats_next = req_beats_q + {{(BEAT_CNT_W - 1) {1'b0}}, beat_in};
   wire vrd_push = gate_in && beat_last_i;
   wire [VRD_ENTRY_W-1:0] vrd_entry = {
-    gate_fail, res_tile_last_i, fail_q ? fail_pixel_q : res_pixel_i, req_beats_q
+    gate_src, gate_fail, res_tile_last_i, fail_q ? fail_pixel_q : res_pixel_i, req_beats_q
   };
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_q <= 1'b0;
       fail_pixel_q <= {PIX_W{1'b0}};
+      fail_src_q <= {SRC_W{1'b0}};
       req_beats_q <= {BEAT_CNT_W{1'b0}};
     end else if (queue_flush) begin
       fail_q <= 1'b0;
+      fail_src_q <= {SRC_W{1'b0}};
       req_beats_q <= {BEAT_CNT_W{1'b0}};
     end else begin
-      if (pixel_end) begin
-        fail_q <= gate_fail && !res_tile_last_i;
+      if (gate_in) begin
+        fail_q <= gate_fail && !tile_end;
+        fail_src_q <= tile_end ? {SRC_W{1'b0}} : gate_src;
         if (!fail_q) begin
           fail_pixel_q <= res_pixel_i;
         end
@@ -176,6 +197,7 @@ module mnt_out_wr #(
   wire [PIX_CNT_W-1:0] tile_reqs_next = tile_reqs_q + {{(PIX_CNT_W - 1) {1'b0}}, present};
   wire wr_take = wr_valid_q && dma_out_wr_ready_i;
   wire [BEAT_CNT_W-1:0] wr_beats = {{(BEAT_CNT_W - LEN_W) {1'b0}}, wr_len_q} + 1'b1;
+  wire [BEAT_CNT_W-1:0] present_beats = {{(BEAT_CNT_W - LEN_W) {1'b0}}, req_head_len} + 1'b1;
 
   // beats leave for taken requests, then discarded beats once nothing is owed ahead of them
   wire wd_valid = beat_head_valid && (owed_q != {BEAT_CNT_W{1'b0}});
@@ -246,7 +268,7 @@ module mnt_out_wr #(
       .rst_ni     (rst_ni),
       .flush_i    (queue_flush),
       .push_i     (end_push),
-      .push_data_i({vrd_head_drop, vrd_head_pixel, tile_reqs_next}),
+      .push_data_i({vrd_head_src, vrd_head_drop, vrd_head_pixel, tile_reqs_next}),
       .pop_valid_o(end_head_valid),
       .pop_i      (tile_hit),
       .pop_data_o (end_head),
@@ -261,7 +283,7 @@ module mnt_out_wr #(
       .rst_ni     (rst_ni),
       .flush_i    (beat_flush),
       .push_i     (beat_in),
-      .push_data_i({beat_last_i, beat_strb_i, beat_data_i}),
+      .push_data_i({beat_code_i, beat_last_i, beat_strb_i, beat_data_i}),
       .pop_valid_o(beat_head_valid),
       .pop_i      (beat_pop),
       .pop_data_o (beat_head),
@@ -306,7 +328,31 @@ module mnt_out_wr #(
     end
   end
 
-  // write responses against the head tile
+  // write data checks of the DMA against the tile of each beat
+  wire wd_fail;
+
+  mnt_out_wtrack #(
+      .BEAT_DEPTH(BEAT_DEPTH),
+      .TILE_DEPTH(TILE_DEPTH)
+  ) u_wtrack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (queue_flush),
+      .present_i      (present),
+      .present_beats_i(present_beats),
+      .tile_end_i     (end_push),
+      .take_i         (wd_take),
+      .in_bad_i       (dma_out_wd_in_bad_i),
+      .reg_bad_i      (dma_out_wd_reg_bad_i),
+      .hit_i          (tile_hit),
+      .hit_fail_o     (wd_fail)
+  );
+
+  // write responses against the head tile, a tile with a failed write data check fails with
+  // pixel 0
+  wire tile_failed = end_head_failed || wd_fail;
+  wire [SRC_W-1:0] tile_src = end_head_src | {wd_fail, 1'b0};
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_cnt_q <= {DONE_W{1'b0}};
@@ -314,12 +360,14 @@ module mnt_out_wr #(
       written_kgroup_q <= {KG_W{1'b0}};
       fault_q <= 1'b0;
       fault_pixel_q <= {PIX_W{1'b0}};
+      fault_src_q <= {SRC_W{1'b0}};
     end else begin
-      written_q <= tile_hit && !end_head_failed;
-      fault_q   <= tile_hit && end_head_failed;
+      written_q <= tile_hit && !tile_failed;
+      fault_q   <= tile_hit && tile_failed;
       if (tile_hit) begin
         written_kgroup_q <= tile_head_kgroup;
-        fault_pixel_q <= end_head_pixel;
+        fault_pixel_q <= end_head_failed ? end_head_pixel : {PIX_W{1'b0}};
+        fault_src_q <= tile_src;
       end
       if (queue_flush) begin
         done_cnt_q <= {DONE_W{1'b0}};
@@ -339,14 +387,16 @@ module mnt_out_wr #(
   assign out_dma_wr_len_o = wr_len_q;
 
   assign out_dma_wd_valid_o = wd_valid;
-  assign out_dma_wd_last_o = beat_head[BEAT_W-1];
-  assign out_dma_wd_strb_o = beat_head[BEAT_W-2:WORD_W];
+  assign out_dma_wd_code_o = beat_head[BEAT_W-1-:CODE_W];
+  assign out_dma_wd_last_o = beat_head[STRB_W+WORD_W];
+  assign out_dma_wd_strb_o = beat_head[WORD_W+:STRB_W];
   assign out_dma_wd_data_o = beat_head[WORD_W-1:0];
 
   assign written_o = written_q;
   assign written_kgroup_o = written_kgroup_q;
   assign fault_o = fault_q;
   assign fault_pixel_o = fault_pixel_q;
+  assign fault_src_o = fault_src_q;
 
   assign quiet_o = quiet;
   assign idle_o = quiet && (cmd_abort_i || ((req_count_o == {REQ_CNT_W{1'b0}}) &&

@@ -125,6 +125,9 @@ module mnt_top #(
   wire [WORD_W-1:0] out_dma_wd_data;
   wire [STRB_W-1:0] out_dma_wd_strb;
   wire out_dma_wd_last;
+  wire [N:0] out_dma_wd_code;
+  wire dma_out_wd_in_bad;
+  wire dma_out_wd_reg_bad;
   wire dma_out_wr_done;
 
   // dma errors
@@ -261,6 +264,7 @@ module mnt_top #(
   wire [KG_W-1:0] out_cmd_written_kgroup;
   wire out_cmd_drain_fault;
   wire [PIX_W-1:0] out_cmd_drain_fault_pixel;
+  wire [1:0] out_cmd_drain_fault_src;
   wire [1:0] cmd_arr_bank_feed;
 
   mnt_rst_sync u_rst_sync (
@@ -372,6 +376,7 @@ module mnt_top #(
       .out_cmd_written_kgroup_i   (out_cmd_written_kgroup),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel),
+      .out_cmd_drain_fault_src_i  (out_cmd_drain_fault_src),
       .cmd_arr_bank_feed_o        (cmd_arr_bank_feed)
   );
 
@@ -443,6 +448,9 @@ module mnt_top #(
       .out_dma_wd_data_i   (out_dma_wd_data),
       .out_dma_wd_strb_i   (out_dma_wd_strb),
       .out_dma_wd_last_i   (out_dma_wd_last),
+      .out_dma_wd_code_i   (out_dma_wd_code),
+      .dma_out_wd_in_bad_o (dma_out_wd_in_bad),
+      .dma_out_wd_reg_bad_o(dma_out_wd_reg_bad),
       .dma_out_wr_done_o   (dma_out_wr_done),
       .dma_cmd_err_valid_o (dma_cmd_err_valid),
       .dma_cmd_err_code_o  (dma_cmd_err_code),
@@ -738,7 +746,11 @@ module mnt_top #(
       .out_cmd_written_o          (out_cmd_written),
       .out_cmd_written_kgroup_o   (out_cmd_written_kgroup),
       .out_cmd_drain_fault_o      (out_cmd_drain_fault),
-      .out_cmd_drain_fault_pixel_o(out_cmd_drain_fault_pixel)
+      .out_cmd_drain_fault_pixel_o(out_cmd_drain_fault_pixel),
+      .out_dma_wd_code_o          (out_dma_wd_code),
+      .dma_out_wd_in_bad_i        (dma_out_wd_in_bad),
+      .dma_out_wd_reg_bad_i       (dma_out_wd_reg_bad),
+      .out_cmd_drain_fault_src_o  (out_cmd_drain_fault_src)
   );
 
 endmodule
