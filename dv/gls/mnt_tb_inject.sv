@@ -284,4 +284,23 @@ module mnt_tb_inject #(
     len  = '0;
   endtask
 
+  task automatic out_buf_flip(int field, int bit_index, output logic [127:0] old,
+                              output logic [127:0] now, output bit ok);
+    $error("gate level: no write buffer beat to flip");
+    old = '0;
+    now = '0;
+    ok  = 1'b0;
+  endtask
+
+  task automatic dma_wreg_flip(int field, int bit_index, bit while_presented,
+                               output logic [127:0] old, output logic [127:0] now, output bit ok);
+    $error("gate level: no write data register to flip");
+    old = '0;
+    now = '0;
+    ok  = 1'b0;
+  endtask
+
+  task automatic wbuf_checks(bit on);
+  endtask
+
 endmodule

@@ -919,4 +919,143 @@ module mnt_tb_inject #(
   endtask
 
   `undef MNT_FLIP
+
+  // Write buffer and the DMA's write data register. These registers and the buffer memory have
+  // no reset, so the flips below are deposits that Verilator takes as well.
+
+  localparam int BUF_DATA = 0;
+  localparam int BUF_STROBE = 1;
+  localparam int BUF_LAST = 2;
+  localparam int BUF_CODE = 3;
+  localparam int BEAT_W = 8 * N + N + 1 + N + 1;
+  localparam int BUF_DEPTH = 2 * AXI_LEN_MAX;
+
+  // field of a buffered beat as {lsb, width}
+  function automatic int buf_field_lsb(int field);
+    case (field)
+      BUF_DATA: return 0;
+      BUF_STROBE: return 8 * N;
+      BUF_LAST: return 9 * N;
+      default: return 9 * N + 1;
+    endcase
+  endfunction
+
+  function automatic int buf_field_width(int field);
+    case (field)
+      BUF_DATA: return 8 * N;
+      BUF_STROBE: return N;
+      BUF_LAST: return 1;
+      BUF_CODE: return N + 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // One bit of a beat that waits in the write buffer, at the negative edge of the call. The beat
+  // is the oldest one still in the buffer memory, or the first head register when the memory
+  // holds none that is not already read. ok is 0 when the buffer holds no beat.
+  task automatic out_buf_flip(int field, int bit_index, output logic [127:0] old,
+                              output logic [127:0] now, output bit ok);
+    logic [BEAT_W-1:0] beat;
+    logic [1023:0] wide;
+    int lsb;
+    int width;
+    int slot;
+    bit in_memory;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    lsb = buf_field_lsb(field);
+    width = buf_field_width(field);
+    if (bit_index < 0 || bit_index >= width) return;
+    in_memory = tb.dut.u_out.u_wr.u_beat_fifo.wr_ptr_q != tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q;
+    if (in_memory) begin
+      slot = int'(tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q) % BUF_DEPTH;
+      beat = tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot];
+    end else if (tb.dut.u_out.u_wr.u_beat_fifo.head_cnt_q != 0) begin
+      beat = tb.dut.u_out.u_wr.u_beat_fifo.head0_q;
+    end else begin
+      return;
+    end
+    wide = 1024'(beat >> lsb) & ((1024'(1) << width) - 1);
+    old = 128'(wide >> (bit_index / 128 * 128));
+    beat[lsb+bit_index] = !beat[lsb+bit_index];
+    wide = 1024'(beat >> lsb) & ((1024'(1) << width) - 1);
+    now = 128'(wide >> (bit_index / 128 * 128));
+    if (in_memory) tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot] = beat;
+    else tb.dut.u_out.u_wr.u_beat_fifo.head0_q = beat;
+    ok = 1'b1;
+  endtask
+
+  localparam int WREG_DATA = 0;
+  localparam int WREG_STROBE = 1;
+  localparam int WREG_TAKE_MAX = 100000;
+
+  // the beat at the DMA's client port, forced for the one edge that takes it
+  logic [8*N-1:0] wd_data_forced;
+  logic [  N-1:0] wd_strb_forced;
+
+  // One bit of the DMA's write data register. With while_presented set, the register is flipped
+  // at the negative edge of the call while its beat waits for WREADY, and ok is 0 when no beat
+  // waits. Otherwise the bit is flipped at the register's input, at the first negative edge after
+  // the call that is followed by a take, within WREG_TAKE_MAX cycles.
+  task automatic dma_wreg_flip(int field, int bit_index, bit while_presented,
+                               output logic [127:0] old, output logic [127:0] now, output bit ok);
+    int width;
+    int n;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    width = (field == WREG_DATA) ? 8 * N : (field == WREG_STROBE) ? N : 0;
+    if (bit_index < 0 || bit_index >= width) return;
+    if (while_presented) begin
+      if (tb.dut.u_dma.u_wr.w_valid_q !== 1'b1 || tb.dut.axi_wready_i !== 1'b0) return;
+      if (field == WREG_DATA) begin
+        old = 128'(tb.dut.u_dma.u_wr.w_data_q >> (bit_index / 128 * 128));
+        tb.dut.u_dma.u_wr.w_data_q[bit_index] = !tb.dut.u_dma.u_wr.w_data_q[bit_index];
+        now = 128'(tb.dut.u_dma.u_wr.w_data_q >> (bit_index / 128 * 128));
+      end else begin
+        old = 128'(tb.dut.u_dma.u_wr.w_strb_q);
+        tb.dut.u_dma.u_wr.w_strb_q[bit_index] = !tb.dut.u_dma.u_wr.w_strb_q[bit_index];
+        now = 128'(tb.dut.u_dma.u_wr.w_strb_q);
+      end
+      ok = 1'b1;
+      return;
+    end
+    n = 0;
+    do begin
+      @(negedge tb.clk);
+      n++;
+    end while (tb.dut.u_dma.u_wr.send_go !== 1'b1 && n < WREG_TAKE_MAX);
+    if (tb.dut.u_dma.u_wr.send_go !== 1'b1) return;
+    wd_data_forced = tb.dut.out_dma_wd_data;
+    wd_strb_forced = tb.dut.out_dma_wd_strb;
+    if (field == WREG_DATA) begin
+      old = 128'(wd_data_forced >> (bit_index / 128 * 128));
+      wd_data_forced[bit_index] = !wd_data_forced[bit_index];
+      now = 128'(wd_data_forced >> (bit_index / 128 * 128));
+    end else begin
+      old = 128'(wd_strb_forced);
+      wd_strb_forced[bit_index] = !wd_strb_forced[bit_index];
+      now = 128'(wd_strb_forced);
+    end
+    force tb.dut.out_dma_wd_data = wd_data_forced;
+    force tb.dut.out_dma_wd_strb = wd_strb_forced;
+    @(negedge tb.clk);
+    release tb.dut.out_dma_wd_data;
+    release tb.dut.out_dma_wd_strb;
+    ok = 1'b1;
+  endtask
+
+  // the bound checkers of the output stage and the DMA, whose beat code and write data
+  // assertions a flip above breaks on purpose
+  task automatic wbuf_checks(bit on);
+    if (on) begin
+      $asserton(0, tb.dut.u_out);
+      $asserton(0, tb.dut.u_dma);
+    end else begin
+      $assertoff(0, tb.dut.u_out);
+      $assertoff(0, tb.dut.u_dma);
+    end
+  endtask
+
 endmodule
