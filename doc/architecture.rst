@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, the output stage's re-check of every drained pixel and its tile tracker for write data failures, the DMA's request parity and its write data check.
 
 Naming
 ------
@@ -217,13 +217,20 @@ The DMA has four read clients (descriptor from ``mnt_cmd``, parameters from ``mn
 
 A read request carries a beat-aligned byte address and ``len``, the number of beats minus one (0 to 15). The DMA splits a request that crosses a 4 KiB boundary into two bursts. A client requests only what it has room for: the beats of every request it has made and not yet received must fit its buffer, because read data has no ready. Read data returns on the shared ``dma_rd_data``, ``dma_rd_last`` and ``dma_rd_err`` with the client's own valid. ``dma_rd_last`` marks the last beat of a client request, ``dma_rd_err`` marks a beat whose response was SLVERR or DECERR, and one client's beats return in the order of its requests. Each client has its own ARID (``CLIENT_*`` in the parameter file), and beats of different clients may interleave.
 
-The write path has one beat buffer, which is in the output stage. A write request carries the address and ``len``. The output stage presents a request only when every beat of it is in its buffer and has passed the drain re-check, and from the cycle after the request is taken until the DMA has taken the request's last beat it holds ``out_dma_wd_valid`` high with the next owed beat, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The write data port carries no other beat. The DMA therefore keeps no beats of its own. It issues the AXI write address of a burst as soon as the request is split and a write slot is free, pulls each beat from the write data port in the cycle it loads it into its W register, and keeps WVALID high until the burst's last beat has been sent, so WVALID follows AWVALID without waiting on the engine. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
+The write path has one beat buffer, which is in the output stage. A write request carries the address and ``len``. The output stage presents a request only when every beat of it is in its buffer and has passed the drain re-check, and from the cycle after the request is taken until the DMA has taken the request's last beat it holds ``out_dma_wd_valid`` high with the next owed beat, in request order, with ``last`` on the final beat of each request, one strobe bit per byte and the beat's code on ``out_dma_wd_code``. The write data port carries no other beat. The DMA therefore keeps no beats of its own. It issues the AXI write address of a burst as soon as the request is split and a write slot is free, pulls each beat from the write data port in the cycle it loads it into its W register, and keeps WVALID high until the burst's last beat has been sent, so WVALID follows AWVALID without waiting on the engine. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
 
 The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error goes to the report port first, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. The DMA keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, except one that meets a write error at the end of its wait, and the command processor keeps the first.
 
 Every request carries a parity bit over its beat address and ``len`` from the client port through the holding registers, the split register, the address skid and the write queue. For reads the parity also covers the client index that becomes ARID. The parity of each part of a split is derived from the parity of the whole request, so a flipped field before the split still shows at the bus. The parity is checked as a burst enters the address register and again in every cycle that the register is valid.
 
 A burst that fails as it enters the register is hidden. ARVALID (AWVALID) stays low for it, the DMA issues nothing more on that channel, and under abort the burst is dropped. A hidden write burst sends no beat, and under abort its entry is removed from the queue. A burst that fails after its valid has been asserted stays presented, unchanged, until its handshake, and a write burst sends all its beats, because AXI does not allow a request to be withdrawn and the slave may already hold W beats of it. ARVALID and AWVALID are driven from flops, so a bit that flips in the address register during the first cycle of a burst reaches the bus and is handled as a failure after presentation. In both cases the failure is reported once on ``dma_cmd_err_*`` with the internal code ``CODE_REQ_CHECK`` and the client, ahead of any bus error of that cycle, and the command processor treats it as a failed check of its own records. The layer therefore ends UNCORRECTABLE with ``fault_o``, so a write to a wrong address is never silent.
+
+The code of a write beat has N + 1 bits. Bit i is the even parity of byte i with its strobe, and bit N is a copy of ``last``. ``mnt_dma_wd_check`` checks it twice.
+
+* As the W register takes a beat, the parity of every byte with its strobe must match, and the copy of last must equal both the beat's ``last`` and its place, which is the last beat of the request's final part. WLAST also ends the first part of a request split at 4 KiB, so it is compared with the copy of last only in the final part. A beat that fails is loaded with WSTRB all low and sent like any other beat, because its burst address is already issued, and ``dma_out_wd_in_bad`` pulses in the cycle of the take.
+* While WVALID is high, the W register with the code taken into it is checked in every cycle, WLAST included, and the first failure of a beat pulses ``dma_out_wd_reg_bad`` once. The beat is already on the bus, so some of its bytes may be written, and the failed tile is written again by its retry. A beat that failed as it was taken is not checked again.
+
+Both flags are combinational from the port and the registers. Under abort the beats of bursts already issued are checked in the same way, and the beats that are taken only to be dropped are not checked.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,7 +351,13 @@ A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and 
 
 Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes and the inverted checksum lane are reduced by a tree of 3:2 carry-save adders to two words, and the pixel fails when the two words plus one are not zero modulo 2^32, which is tested bit by bit without a carry chain. The difference d is therefore tested exactly, and a single wrong word in any lane, the checksum lane included, fails its pixel. Half of the tree's levels are computed in the cycle of the read data and the rest with the test in the next cycle, so the result is known two cycles after the read data. A beat enters the write buffer (32 beats) only together with the result of its pixel. A raw beat reaches the gate with the result of its pixel, and an INT8 beat later. The write buffer's requests follow the contract of the DMA clients above. A request goes to the DMA once its last beat is buffered, and its beats leave the buffer as the DMA pulls them. From the first failing pixel of a tile on, no beat of the tile is buffered, and every request of the tile that holds a failing or later pixel is dropped with the beats already buffered for it. A request whose beats all passed is presented to the DMA and completes normally, because its pixels come before the failing one. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
 
-The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
+Every finished beat carries its code (see DMA clients) into the write buffer, formed at the lane output from the registers that the lane checks compare. The gate handles a beat whose output check failed (``beat_bad``) like a failed re-check result, so neither that beat nor any later beat of the tile is buffered, and the tile ends failed. The gate keeps the sources of every failure in the tile and the pixel of the first one.
+
+A failure that the DMA reports for a buffered beat fails the tile of that beat. ``mnt_out_wtrack`` keeps one slot per tile, in tile order, from the tile's first presented request to its end report, with the beats presented for the tile and not yet taken by the DMA and a fail flag. A dropped request that ends a tile ends its slot as well. The beats of a tile's requests are offered together and the DMA takes beats in the order they are offered, so a taken beat belongs to the oldest slot that still owes beats, and ``dma_out_wd_in_bad`` sets that slot's flag. The W register holds the last beat taken until WREADY, so ``dma_out_wd_reg_bad`` sets the flag of the slot of the last beat taken. Both flags come before the write response of the beat's burst, and a tile's end is reported only after the responses of all its requests, so the flag is read after it is set and the slot is not reused before. A failure is therefore charged to its own tile and never to another tile in flight, whichever bank that tile came from. Four slots are enough, because the walk starts no tile while four are in flight. The tracker is cleared under abort, when no failure is reported.
+
+At the end report of a tile with a failure before the buffer or a set flag, ``out_cmd_drain_fault_src`` gives the sources (bit 0 the drain re-check, bit 1 an output check) with ``out_cmd_drain_fault``, and the pixel is that of the first failure before the buffer, or 0 when there was none.
+
+The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4 for the drain re-check and bit 6 for an output check, both when both failed, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
 
 Bank ownership
 ~~~~~~~~~~~~~~
@@ -374,6 +387,11 @@ Every memory sits behind ``mnt_ram_sp`` (single port) or ``mnt_ram_1r1w`` (one r
    * - Accumulator
      - 2 banks × 33 lanes × 256 × 32 bits
      - fakeregfile_128x64
+   * - Write buffer
+     - 32 beats × 322 bits (256 data, 32 strobes, last, 33 code bits)
+     - 7 × fakeregfile_32x46
+
+An array of 32 words and over 4,096 bits in ``mnt_ram_1r1w`` is built from fakeregfile_32x46 macros side by side, 46 bits each, with every write-mask bit set and the pad bits of the last macro written as zero. The macro reads in the cycle after its read enable, like the behavioural model, with its data 218 ps after the clock and 50 ps of setup on its inputs in the platform's Liberty file. The simulation model in ``dv/gls`` returns the old row for a read of the row written at the same edge. At N = 8 the write buffer holds 2,624 bits and stays in flops.
 
 Measured results
 ----------------
