@@ -23,6 +23,9 @@ localparam integer ISUM_W = 8 + $clog2(8 * N);
 localparam integer ISUM_TOTAL_W = ISUM_W + LOG_N;
 localparam integer ACC_W = 32;
 
+// residues of the output checks are taken modulo 2^OUT_RES_K - 1, OUT_RES_K one of 2, 4 and 8
+localparam integer OUT_RES_K = 4;
+
 // weight store
 localparam integer SLOTS = 64;
 localparam integer SLOT_W = 6;

@@ -10,7 +10,14 @@ module mnt_out_lane (
     input wire [31:0] mult_i,
     input wire [ 5:0] shift_i,
 
-    output wire [7:0] byte_o
+    // registers the lane check reads
+    output wire [32:0] sum_o,
+    output wire [31:0] mult_o,
+    output wire [ 5:0] shift_o,
+    output wire [63:0] product_o,
+    output wire [ 2:0] amount_o,
+    output wire [64:0] fine_o,
+    output wire [ 7:0] byte_o
 );
 
   localparam integer WORD_W = 32;
@@ -29,8 +36,8 @@ module mnt_out_lane (
   reg [WORD_W-1:0] mult_s1;
   reg [SHIFT_W-1:0] shift_s1;
 
-  // biased accumulator
-  reg [WORD_W-1:0] sum_s2;
+  // biased accumulator, the carry out is kept for the check
+  reg [WORD_W:0] sum_s2;
   reg [WORD_W-1:0] mult_s2;
   reg [SHIFT_W-1:0] shift_s2;
 
@@ -64,6 +71,8 @@ module mnt_out_lane (
   // saturated byte
   reg [OUT_W-1:0] byte_s9;
 
+  wire [WORD_W:0] sum = {1'b0, acc_s1} + {1'b0, bias_s1};
+
   // signed 16 x 16 slices, the low halves are unsigned
   wire signed [HALF_W:0] sum_low = {1'b0, sum_s2[HALF_W-1:0]};
   wire signed [HALF_W-1:0] sum_high = sum_s2[WORD_W-1:HALF_W];
@@ -78,6 +87,10 @@ module mnt_out_lane (
   wire [WORD_W:0] prod_low = {1'b0, low_low_s4} + {1'b0, mid_s4[HALF_W-1:0], {HALF_W{1'b0}}};
   wire [WORD_W-1:0] mid_high = {
     {(WORD_W - (MID_W - HALF_W)) {mid_s4[MID_W-1]}}, mid_s4[MID_W-1:HALF_W]
+  };
+
+  wire [PROD_W-1:0] product = {
+    prod_high_s5 + {{(WORD_W - 1) {1'b0}}, prod_low_s5[WORD_W]}, prod_low_s5[WORD_W-1:0]
   };
 
   // (u + 2^(sh-1)) >> sh is (2u >> sh) >> 1 plus the bit shifted out last
@@ -113,7 +126,7 @@ module mnt_out_lane (
       shift_s1 <= shift_i;
     end
     if (stage_en_i[1]) begin
-      sum_s2   <= acc_s1 + bias_s1;
+      sum_s2   <= sum;
       mult_s2  <= mult_s1;
       shift_s2 <= shift_s1;
     end
@@ -136,9 +149,7 @@ module mnt_out_lane (
       shift_s5     <= shift_s4;
     end
     if (stage_en_i[5]) begin
-      prod_s6 <= {
-        prod_high_s5 + {{(WORD_W - 1) {1'b0}}, prod_low_s5[WORD_W]}, prod_low_s5[WORD_W-1:0]
-      };
+      prod_s6  <= product;
       shift_s6 <= shift_s5;
     end
     if (stage_en_i[6]) begin
@@ -153,6 +164,12 @@ module mnt_out_lane (
     end
   end
 
+  assign sum_o = sum_s2;
+  assign mult_o = mult_s2;
+  assign shift_o = shift_s6;
+  assign product_o = prod_s6;
+  assign amount_o = fine_s7;
+  assign fine_o = fine_s8;
   assign byte_o = byte_s9;
 
 endmodule

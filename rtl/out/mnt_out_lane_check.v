@@ -1,0 +1,311 @@
+module mnt_out_lane_check #(
+    parameter integer K = 4
+) (
+    input wire clk_i,
+
+    // bit s - 1 loads stage s, as in the lane
+    input wire [8:0] stage_en_i,
+    input wire       relu_i,
+
+    // operand codes, the tag {k-group[1:0], half, quarter} they were formed with, and the
+    // lowest bit of the pixel index
+    input wire [K-1:0] acc_code_i,
+    input wire [K-1:0] bias_code_i,
+    input wire [K-1:0] mult_code_i,
+    input wire [K-1:0] shift_code_i,
+    input wire [  3:0] tag_i,
+    input wire         pixel_i,
+
+    // lane registers
+    input wire [32:0] sum_i,
+    input wire [31:0] mult_i,
+    input wire [ 5:0] shift_i,
+    input wire [63:0] product_i,
+    input wire [ 2:0] amount_i,
+    input wire [64:0] fine_i,
+    input wire [ 7:0] byte_i,
+
+    // {pixel, half} of the value at the lane output and whether any of its checks failed
+    output wire [1:0] id_o,
+    output wire       bad_o
+);
+
+  localparam integer WORD_W = 32;
+  localparam integer PROD_W = 64;
+  localparam integer SHIFT_W = 6;
+  localparam integer OUT_W = 8;
+  localparam integer FINE_W = 3;
+  localparam integer ROT_W = (K > 4) ? 3 : ((K > 2) ? 2 : 1);
+  localparam [K-1:0] ONES = {K{1'b1}};
+
+  // a + b modulo 2^K - 1, zero kept as all zeros
+  function [K-1:0] mod_add;
+    input [K-1:0] a;
+    input [K-1:0] b;
+    reg [  K:0] sum;
+    reg [K-1:0] folded;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      folded = sum[K-1:0] + {{(K - 1) {1'b0}}, sum[K]};
+      mod_add = (folded == ONES) ? {K{1'b0}} : folded;
+    end
+  endfunction
+
+  // the complement is the negative
+  function [K-1:0] mod_sub;
+    input [K-1:0] a;
+    input [K-1:0] b;
+    begin
+      mod_sub = mod_add(a, ~b);
+    end
+  endfunction
+
+  // a minus a sign or carry bit, whose weight 2^32 or 2^64 is 1
+  function [K-1:0] mod_drop;
+    input [K-1:0] a;
+    input bit_value;
+    begin
+      mod_drop = mod_sub(a, {{(K - 1) {1'b0}}, bit_value});
+    end
+  endfunction
+
+  function [K-1:0] mod_mul;
+    input [K-1:0] a;
+    input [K-1:0] b;
+    reg [2*K-1:0] full;
+    begin
+      full = a * b;
+      mod_mul = mod_add(full[K-1:0], full[2*K-1:K]);
+    end
+  endfunction
+
+  // times 2^amount is a rotation
+  function [K-1:0] mod_rot;
+    input [K-1:0] a;
+    input [ROT_W-1:0] amount;
+    integer i;
+    begin
+      for (i = 0; i < K; i = i + 1) begin
+        mod_rot[i] = a[(i-{{(32-ROT_W) {1'b0}}, amount})&(K-1)];
+      end
+    end
+  endfunction
+
+  // operand residues
+  reg [K-1:0] acc_res_s1;
+  reg [K-1:0] bias_res_s1;
+  reg [K-1:0] mult_res_s1;
+  reg [K-1:0] shift_res_s1;
+  reg [1:0] id_s1;
+
+  // expected biased accumulator
+  reg [K-1:0] sum_res_s2;
+  reg [K-1:0] mult_res_s2;
+  reg [K-1:0] shift_res_s2;
+  reg [1:0] id_s2;
+
+  // expected product, carried to the product register
+  reg [K-1:0] prod_res_q[3:8];
+  reg [K-1:0] shift_res_q[3:6];
+  reg [1:0] id_q[3:9];
+  reg bad_q[3:9];
+
+  // remainder and round bit of the shift, and the fine shift amount
+  reg [K-1:0] rem_res_q[7:8];
+  reg round_q[7:8];
+  reg [FINE_W-1:0] amount_q[7:8];
+
+  // expected byte
+  reg [OUT_W-1:0] byte_s9;
+
+  // tags
+  wire [K-1:0] param_tag;
+  wire [K-1:0] acc_tag;
+
+  mnt_out_residue #(
+      .WIDTH(4),
+      .K    (K)
+  ) u_param_tag (
+      .value_i  (tag_i),
+      .residue_o(param_tag)
+  );
+
+  mnt_out_residue #(
+      .WIDTH(2),
+      .K    (K)
+  ) u_acc_tag (
+      .value_i  (tag_i[1:0]),
+      .residue_o(acc_tag)
+  );
+
+  // biased accumulator and multiplier
+  wire [K-1:0] sum_res;
+  wire [K-1:0] mult_res;
+
+  mnt_out_residue #(
+      .WIDTH(WORD_W),
+      .K    (K)
+  ) u_sum (
+      .value_i  (sum_i[WORD_W-1:0]),
+      .residue_o(sum_res)
+  );
+
+  mnt_out_residue #(
+      .WIDTH(WORD_W),
+      .K    (K)
+  ) u_mult (
+      .value_i  (mult_i),
+      .residue_o(mult_res)
+  );
+
+  wire sum_bad = (mod_add(
+      sum_res, {{(K - 1) {1'b0}}, sum_i[WORD_W]}
+  ) != sum_res_s2) || (mult_res != mult_res_s2);
+
+  // signed t and m from the checked carry and sign bits
+  wire [K-1:0] t_res = mod_drop(mod_drop(sum_res_s2, sum_i[WORD_W]), sum_i[WORD_W-1]);
+  wire [K-1:0] m_res = mod_drop(mult_res_s2, mult_i[WORD_W-1]);
+
+  // product and shift amount
+  wire [K-1:0] product_res;
+  wire [K-1:0] shift_res;
+
+  mnt_out_residue #(
+      .WIDTH(PROD_W),
+      .K    (K)
+  ) u_product (
+      .value_i  (product_i),
+      .residue_o(product_res)
+  );
+
+  mnt_out_residue #(
+      .WIDTH(SHIFT_W),
+      .K    (K)
+  ) u_shift (
+      .value_i  (shift_i),
+      .residue_o(shift_res)
+  );
+
+  wire product_bad = (mod_drop(
+      product_res, product_i[PROD_W-1]
+  ) != prod_res_q[6]) || (shift_res != shift_res_q[6]);
+
+  // u = q * 2^sh + rem with rem the low sh bits of u, the round bit is bit sh - 1
+  wire [PROD_W-1:0] low_mask;
+  genvar i;
+  generate
+    for (i = 0; i < PROD_W; i = i + 1) begin : g_mask
+      assign low_mask[i] = (shift_i > i);
+    end
+  endgenerate
+
+  wire [K-1:0] rem_res;
+
+  mnt_out_residue #(
+      .WIDTH(PROD_W),
+      .K    (K)
+  ) u_rem (
+      .value_i  (product_i & low_mask),
+      .residue_o(rem_res)
+  );
+
+  wire round_bit = |(product_i & (low_mask ^{1'b0, low_mask[PROD_W-1:1]}));
+
+  // a fine amount off by a multiple of K would keep the residue, so it is compared as it is
+  wire amount_bad = (amount_i != amount_q[7]);
+
+  // quotient
+  wire [PROD_W-1:0] quotient = fine_i[PROD_W:1];
+  wire [K-1:0] quotient_res;
+
+  mnt_out_residue #(
+      .WIDTH(PROD_W),
+      .K    (K)
+  ) u_quotient (
+      .value_i  (quotient),
+      .residue_o(quotient_res)
+  );
+
+  wire [K-1:0] quotient_part = mod_rot(
+      mod_drop(quotient_res, quotient[PROD_W-1]), amount_q[8][ROT_W-1:0]
+  );
+  wire quotient_bad = (mod_add(
+      quotient_part, rem_res_q[8]
+  ) != prod_res_q[8]) || (fine_i[0] != round_q[8]);
+
+  // saturation decided again from the whole quotient
+  wire above = ($signed(quotient) > 64'sd127) || ((quotient == 64'd127) && fine_i[0]);
+  wire below = $signed(quotient) < -64'sd128;
+  wire [OUT_W-1:0] rounded = quotient[OUT_W-1:0] + {{(OUT_W - 1) {1'b0}}, fine_i[0]};
+  reg [OUT_W-1:0] byte_expected;
+  always @(*) begin
+    if (below) begin
+      byte_expected = 8'h80;
+    end else if (above) begin
+      byte_expected = 8'h7f;
+    end else begin
+      byte_expected = rounded;
+    end
+    if (relu_i && byte_expected[OUT_W-1]) begin
+      byte_expected = 8'h00;
+    end
+  end
+
+  wire byte_bad = (byte_i != byte_s9);
+
+  integer s;
+  always @(posedge clk_i) begin
+    if (stage_en_i[0]) begin
+      acc_res_s1   <= mod_sub(acc_code_i, acc_tag);
+      bias_res_s1  <= mod_sub(bias_code_i, param_tag);
+      mult_res_s1  <= mod_sub(mult_code_i, param_tag);
+      shift_res_s1 <= mod_sub(shift_code_i, param_tag);
+      id_s1        <= {pixel_i, tag_i[1]};
+    end
+    if (stage_en_i[1]) begin
+      sum_res_s2   <= mod_add(acc_res_s1, bias_res_s1);
+      mult_res_s2  <= mult_res_s1;
+      shift_res_s2 <= shift_res_s1;
+      id_s2        <= id_s1;
+    end
+    if (stage_en_i[2]) begin
+      prod_res_q[3]  <= mod_mul(t_res, m_res);
+      shift_res_q[3] <= shift_res_s2;
+      id_q[3]        <= id_s2;
+      bad_q[3]       <= sum_bad;
+    end
+    for (s = 4; s <= 6; s = s + 1) begin
+      if (stage_en_i[s-1]) begin
+        prod_res_q[s]  <= prod_res_q[s-1];
+        shift_res_q[s] <= shift_res_q[s-1];
+        id_q[s]        <= id_q[s-1];
+        bad_q[s]       <= bad_q[s-1];
+      end
+    end
+    if (stage_en_i[6]) begin
+      prod_res_q[7] <= prod_res_q[6];
+      rem_res_q[7]  <= rem_res;
+      round_q[7]    <= round_bit;
+      amount_q[7]   <= shift_i[FINE_W-1:0];
+      id_q[7]       <= id_q[6];
+      bad_q[7]      <= bad_q[6] || product_bad;
+    end
+    if (stage_en_i[7]) begin
+      prod_res_q[8] <= prod_res_q[7];
+      rem_res_q[8]  <= rem_res_q[7];
+      round_q[8]    <= round_q[7];
+      amount_q[8]   <= amount_q[7];
+      id_q[8]       <= id_q[7];
+      bad_q[8]      <= bad_q[7] || amount_bad;
+    end
+    if (stage_en_i[8]) begin
+      byte_s9  <= byte_expected;
+      id_q[9]  <= id_q[8];
+      bad_q[9] <= bad_q[8] || quotient_bad;
+    end
+  end
+
+  assign id_o  = id_q[9];
+  assign bad_o = bad_q[9] || byte_bad;
+
+endmodule
