@@ -1,5 +1,6 @@
 module mnt_out_param #(
-    parameter integer N = 32
+    parameter integer N = 32,
+    parameter integer K = 4
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -27,6 +28,9 @@ module mnt_out_param #(
     output wire [   N*16-1:0] bias_o,
     output wire [   N*16-1:0] mult_o,
     output wire [(N/2)*6-1:0] shift_o,
+    output wire [(N/2)*K-1:0] bias_code_o,
+    output wire [(N/2)*K-1:0] mult_code_o,
+    output wire [(N/2)*K-1:0] shift_code_o,
 
     output wire idle_o
 );
@@ -118,17 +122,44 @@ module mnt_out_param #(
     end
   endgenerate
 
+  wire bias_write = beat && (beat_q < MULT_BEAT);
+  wire mult_write = beat && (beat_q >= MULT_BEAT) && (beat_q < SHIFT_BEAT);
+  wire [2:0] slot = {buf_q, beat_q[1:0]};
+
   always @(posedge clk_i) begin
-    if (beat && (beat_q < MULT_BEAT)) begin
-      bias_q[{buf_q, beat_q[1:0]}] <= dma_rd_data_i;
+    if (bias_write) begin
+      bias_q[slot] <= dma_rd_data_i;
     end
-    if (beat && (beat_q >= MULT_BEAT) && (beat_q < SHIFT_BEAT)) begin
-      mult_q[{buf_q, beat_q[1:0]}] <= dma_rd_data_i;
+    if (mult_write) begin
+      mult_q[slot] <= dma_rd_data_i;
     end
     if (beat_final) begin
       shift_q[buf_q] <= shift_bytes;
     end
   end
+
+  // check codes of every value, bound to its k-group and quarter
+  mnt_out_param_code #(
+      .N(N),
+      .K(K)
+  ) u_code (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .accept_i     (accept),
+      .kgroup_i     (cmd_out_param_kgroup_i[1:0]),
+      .beat_i       (beat),
+      .data_i       (dma_rd_data_i),
+      .bias_write_i (bias_write),
+      .mult_write_i (mult_write),
+      .shift_write_i(beat_final),
+      .slot_i       (slot),
+      .shift_slot_i (buf_q),
+      .sel_buf_i    (sel_buf_i),
+      .sel_half_i   (sel_half_i),
+      .bias_code_o  (bias_code_o),
+      .mult_code_o  (mult_code_o),
+      .shift_code_o (shift_code_o)
+  );
 
   // half h holds quarters 2h and 2h + 1
   wire [2:0] quarter_low = {sel_buf_i, sel_half_i, 1'b0};

@@ -1,0 +1,159 @@
+module mnt_out_param_code #(
+    parameter integer N = 32,
+    parameter integer K = 4
+) (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // load start with its k-group, and every read beat of the load
+    input wire           accept_i,
+    input wire [    1:0] kgroup_i,
+    input wire           beat_i,
+    input wire [8*N-1:0] data_i,
+
+    // writes of the parameter stores, whose places the codes share
+    input wire       bias_write_i,
+    input wire       mult_write_i,
+    input wire       shift_write_i,
+    input wire [2:0] slot_i,
+    input wire       shift_slot_i,
+
+    // codes of one half of the channels
+    input  wire               sel_buf_i,
+    input  wire               sel_half_i,
+    output wire [(N/2)*K-1:0] bias_code_o,
+    output wire [(N/2)*K-1:0] mult_code_o,
+    output wire [(N/2)*K-1:0] shift_code_o
+);
+
+  // shared sizes, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mnt_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HALF = N / 2;
+  localparam integer QUARTER = N / 4;
+  localparam integer SHIFT_W = 6;
+  localparam integer BEAT_IDX_W = 4;
+  localparam [K-1:0] ONES = {K{1'b1}};
+
+  function [K-1:0] mod_add;
+    input [K-1:0] a;
+    input [K-1:0] b;
+    reg [  K:0] sum;
+    reg [K-1:0] folded;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      folded = sum[K-1:0] + {{(K - 1) {1'b0}}, sum[K]};
+      mod_add = (folded == ONES) ? {K{1'b0}} : folded;
+    end
+  endfunction
+
+  // The tag counts the beats of the load apart from the loader's own count, so a beat written to
+  // the wrong place carries the tag of the place it came from.
+  reg [BEAT_IDX_W-1:0] tag_beat_q;
+  reg [1:0] tag_kgroup_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_beat_q   <= {BEAT_IDX_W{1'b0}};
+      tag_kgroup_q <= 2'd0;
+    end else if (accept_i) begin
+      tag_beat_q   <= {BEAT_IDX_W{1'b0}};
+      tag_kgroup_q <= kgroup_i;
+    end else if (beat_i) begin
+      tag_beat_q <= tag_beat_q + 1'b1;
+    end
+  end
+
+  // tags {k-group[1:0], quarter} of the word beat and of every quarter of the shift beat
+  wire [  K-1:0] word_tag;
+  wire [4*K-1:0] quarter_tag;
+
+  mnt_out_residue #(
+      .WIDTH(4),
+      .K    (K)
+  ) u_word_tag (
+      .value_i  ({tag_kgroup_q, tag_beat_q[1:0]}),
+      .residue_o(word_tag)
+  );
+
+  genvar q;
+  generate
+    for (q = 0; q < 4; q = q + 1) begin : g_quarter
+      localparam [1:0] INDEX = q;
+
+      mnt_out_residue #(
+          .WIDTH(4),
+          .K    (K)
+      ) u_tag (
+          .value_i  ({tag_kgroup_q, INDEX}),
+          .residue_o(quarter_tag[q*K+:K])
+      );
+    end
+  endgenerate
+
+  // codes of one beat, a word beat holds N/4 values and the shift beat N
+  wire [QUARTER*K-1:0] word_codes;
+  wire [N*K-1:0] shift_codes;
+
+  genvar w;
+  generate
+    for (w = 0; w < QUARTER; w = w + 1) begin : g_word
+      wire [K-1:0] value_res;
+
+      mnt_out_residue #(
+          .WIDTH(ACC_W),
+          .K    (K)
+      ) u_value (
+          .value_i  (data_i[w*ACC_W+:ACC_W]),
+          .residue_o(value_res)
+      );
+
+      assign word_codes[w*K+:K] = mod_add(value_res, word_tag);
+    end
+  endgenerate
+
+  genvar c;
+  generate
+    for (c = 0; c < N; c = c + 1) begin : g_shift
+      wire [K-1:0] value_res;
+
+      mnt_out_residue #(
+          .WIDTH(SHIFT_W),
+          .K    (K)
+      ) u_value (
+          .value_i  (data_i[c*8+:SHIFT_W]),
+          .residue_o(value_res)
+      );
+
+      assign shift_codes[c*K+:K] = mod_add(value_res, quarter_tag[(c/QUARTER)*K+:K]);
+    end
+  endgenerate
+
+  // stores beside the parameters
+  reg [QUARTER*K-1:0] bias_code_q[0:7];
+  reg [QUARTER*K-1:0] mult_code_q[0:7];
+  reg [N*K-1:0] shift_code_q[0:1];
+
+  always @(posedge clk_i) begin
+    if (bias_write_i) begin
+      bias_code_q[slot_i] <= word_codes;
+    end
+    if (mult_write_i) begin
+      mult_code_q[slot_i] <= word_codes;
+    end
+    if (shift_write_i) begin
+      shift_code_q[shift_slot_i] <= shift_codes;
+    end
+  end
+
+  wire [2:0] quarter_low = {sel_buf_i, sel_half_i, 1'b0};
+  wire [2:0] quarter_high = {sel_buf_i, sel_half_i, 1'b1};
+  wire [N*K-1:0] shift_buf = shift_code_q[sel_buf_i];
+
+  assign bias_code_o  = {bias_code_q[quarter_high], bias_code_q[quarter_low]};
+  assign mult_code_o  = {mult_code_q[quarter_high], mult_code_q[quarter_low]};
+  assign shift_code_o = sel_half_i ? shift_buf[N*K-1:HALF*K] : shift_buf[HALF*K-1:0];
+
+endmodule
