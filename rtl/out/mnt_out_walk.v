@@ -32,6 +32,9 @@ module mnt_out_walk #(
     output wire                   rd_tile_last_o,
     output wire                   rd_buf_o,
     output wire [          N-1:0] rd_live_o,
+    output wire [            3:0] rd_live_par_o,
+    output wire                   rd_flag_par_o,
+    output wire [            1:0] rd_kgroup_o,
 
     // write requests and tile entries
     output wire                           req_push_o,
@@ -327,6 +330,23 @@ module mnt_out_walk #(
       end
     end
   end
+
+  // codes of the read sideband
+  mnt_out_walk_code #(
+      .N(N)
+  ) u_code (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start),
+      .live_i       (live_s2),
+      .kgroup_i     (next_kgroup_q[1:0]),
+      .issue_i      (issue),
+      .close_i      (close),
+      .tile_end_i   (tile_end),
+      .rd_live_par_o(rd_live_par_o),
+      .rd_flag_par_o(rd_flag_par_o),
+      .rd_kgroup_o  (rd_kgroup_o)
+  );
 
   // beats reserved in the pipeline and the beat buffer, a gated beat returns its credit
   // at the gate
