@@ -45,10 +45,17 @@ rtl/acc/mnt_acc_lane.v
 rtl/acc/mnt_acc_syn.v
 rtl/acc/mnt_acc_vrd.v
 rtl/out/mnt_out.v
+rtl/out/mnt_out_beat_check.v
+rtl/out/mnt_out_cap_code.v
 rtl/out/mnt_out_fifo.v
 rtl/out/mnt_out_lane.v
+rtl/out/mnt_out_lane_check.v
 rtl/out/mnt_out_param.v
+rtl/out/mnt_out_param_code.v
+rtl/out/mnt_out_qlane.v
 rtl/out/mnt_out_recheck.v
+rtl/out/mnt_out_residue.v
 rtl/out/mnt_out_walk.v
+rtl/out/mnt_out_walk_code.v
 rtl/out/mnt_out_wr.v
 rtl/top/mnt_top.v

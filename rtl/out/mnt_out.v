@@ -93,7 +93,9 @@ module mnt_out #(
   localparam integer RD_META_W = RD_PIXEL + PIX_W;
   localparam integer INT_HIGH = N;
   localparam integer INT_LAST = N + 1;
-  localparam integer INT_META_W = N + 2;
+  localparam integer INT_TILE_LAST = N + 2;
+  localparam integer INT_META_W = N + 3;
+  localparam integer K = OUT_RES_K;
   localparam integer REQ_CNT_W = $clog2(REQ_DEPTH + 1);
 
   // walk outputs
@@ -104,6 +106,9 @@ module mnt_out #(
   wire rd_tile_last;
   wire rd_buf;
   wire [N-1:0] rd_live;
+  wire [3:0] rd_live_par;
+  wire rd_flag_par;
+  wire [1:0] rd_kgroup;
   wire req_push;
   wire [ADDR_W-1:0] req_addr;
   wire [3:0] req_len;
@@ -137,7 +142,19 @@ module mnt_out #(
   wire [HALF*ACC_W-1:0] sel_bias;
   wire [HALF*ACC_W-1:0] sel_mult;
   wire [HALF*SHIFT_W-1:0] sel_shift;
+  wire [HALF*K-1:0] sel_bias_code;
+  wire [HALF*K-1:0] sel_mult_code;
+  wire [HALF*K-1:0] sel_shift_code;
   wire param_idle;
+
+  // codes of the captured pixel
+  wire [HALF*K-1:0] half_code;
+  wire [QUARTER*K-1:0] quarter_code;
+  wire [1:0] code_sub;
+  wire code_pixel;
+  wire [1:0] code_kgroup;
+  wire [3:0] code_live_par;
+  wire code_flag_par;
 
   // read sideband until the data returns
   reg [ACC_RD_LAT-1:0] rd_valid_d_q;
@@ -146,6 +163,7 @@ module mnt_out #(
   // captured pixel
   reg [N*ACC_W-1:0] cap_data_q;
   reg cap_req_last_q;
+  reg cap_tile_last_q;
   reg cap_buf_q;
   reg [N-1:0] cap_live_q;
   reg emit_valid_q;
@@ -159,15 +177,26 @@ module mnt_out #(
   reg [STRB_W-1:0] raw_strb_s1;
   reg raw_last_s1;
   reg raw_end_s1;
+  reg raw_tile_last_s1;
 
   // int8 sideband beside the lane stages
   reg [LANE_STAGES:1] int_valid_q;
   reg [INT_META_W-1:0] int_meta_q[1:LANE_STAGES];
   reg [HALF*8-1:0] low_bytes_q;
   wire [HALF*8-1:0] lane_bytes;
+  wire [HALF*2-1:0] lane_id;
+  wire [HALF-1:0] lane_bad;
+
+  // finished beat, one cycle after its check
+  reg beat_push_q;
+  reg [HALF*8-1:0] high_bytes_q;
+  reg [STRB_W-1:0] beat_strb_q;
+  reg beat_last_q;
+  reg beat_end_q;
 
   mnt_out_param #(
-      .N(N)
+      .N(N),
+      .K(K)
   ) u_param (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -189,6 +218,9 @@ module mnt_out #(
       .bias_o                (sel_bias),
       .mult_o                (sel_mult),
       .shift_o               (sel_shift),
+      .bias_code_o           (sel_bias_code),
+      .mult_code_o           (sel_mult_code),
+      .shift_code_o          (sel_shift_code),
       .idle_o                (param_idle)
   );
 
@@ -222,6 +254,9 @@ module mnt_out #(
       .rd_tile_last_o        (rd_tile_last),
       .rd_buf_o              (rd_buf),
       .rd_live_o             (rd_live),
+      .rd_live_par_o         (rd_live_par),
+      .rd_flag_par_o         (rd_flag_par),
+      .rd_kgroup_o           (rd_kgroup),
       .req_push_o            (req_push),
       .req_addr_o            (req_addr),
       .req_len_o             (req_len),
@@ -283,9 +318,34 @@ module mnt_out #(
       .idle_o          (recheck_idle)
   );
 
+  // residues of the same read data, and the read's codes, beside the captured pixel
+  mnt_out_cap_code #(
+      .N(N),
+      .K(K)
+  ) u_cap_code (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_pixel_i    (rd_pixel[0]),
+      .rd_kgroup_i   (rd_kgroup),
+      .rd_live_par_i (rd_live_par),
+      .rd_flag_par_i (rd_flag_par),
+      .take_i        (cap_take),
+      .data_i        (acc_out_rd_data_i[N*ACC_W-1:0]),
+      .emit_valid_i  (emit_valid_q),
+      .emit_sub_i    (emit_sub_q),
+      .half_code_o   (half_code),
+      .quarter_code_o(quarter_code),
+      .sub_o         (code_sub),
+      .pixel_o       (code_pixel),
+      .kgroup_o      (code_kgroup),
+      .live_par_o    (code_live_par),
+      .flag_par_o    (code_flag_par)
+  );
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_req_last_q <= 1'b0;
+      cap_tile_last_q <= 1'b0;
       cap_buf_q <= 1'b0;
       cap_live_q <= {N{1'b0}};
       emit_valid_q <= 1'b0;
@@ -296,6 +356,7 @@ module mnt_out #(
       bank_free_q <= cap_take && cap_meta[RD_TILE_LAST] && !cmd_abort_i;
       if (cap_take) begin
         cap_req_last_q <= cap_meta[RD_REQ_LAST];
+        cap_tile_last_q <= cap_meta[RD_TILE_LAST];
         bank_free_bank_q <= cap_meta[RD_BANK];
         cap_buf_q <= cap_meta[RD_BUF];
         cap_live_q <= cap_meta[RD_LIVE+:N];
@@ -329,15 +390,17 @@ module mnt_out #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_valid_s1 <= 1'b0;
-      raw_strb_s1  <= {STRB_W{1'b0}};
-      raw_last_s1  <= 1'b0;
-      raw_end_s1   <= 1'b0;
+      raw_strb_s1 <= {STRB_W{1'b0}};
+      raw_last_s1 <= 1'b0;
+      raw_end_s1 <= 1'b0;
+      raw_tile_last_s1 <= 1'b0;
     end else begin
       raw_valid_s1 <= emit_valid_q && cmd_cfg_raw_i && !cmd_abort_i;
       if (emit_valid_q) begin
         raw_strb_s1 <= raw_strb;
         raw_last_s1 <= cap_req_last_q && (emit_sub_q == 2'd3);
-        raw_end_s1  <= (emit_sub_q == 2'd3);
+        raw_end_s1 <= (emit_sub_q == 2'd3);
+        raw_tile_last_s1 <= cap_tile_last_q && (emit_sub_q == 2'd3);
       end
     end
   end
@@ -357,18 +420,32 @@ module mnt_out #(
       cap_data_q[HALF*ACC_W-1:0];
   wire [LANE_STAGES-1:0] stage_en = {int_valid_q[LANE_STAGES-1:1], emit_int};
 
+  // every lane is checked against its codes, tagged with the k-group, half and quarter it
+  // expects; the half comes from the emission position counted apart from emit_sub_q
   genvar j;
   generate
     for (j = 0; j < HALF; j = j + 1) begin : g_lane
-      mnt_out_lane u_lane (
-          .clk_i     (clk_i),
-          .stage_en_i(stage_en),
-          .relu_i    (cmd_cfg_relu_i),
-          .acc_i     (emit_acc[j*ACC_W+:ACC_W]),
-          .bias_i    (sel_bias[j*ACC_W+:ACC_W]),
-          .mult_i    (sel_mult[j*ACC_W+:ACC_W]),
-          .shift_i   (sel_shift[j*SHIFT_W+:SHIFT_W]),
-          .byte_o    (lane_bytes[j*8+:8])
+      localparam [0:0] QUARTER_HIGH = (j >= QUARTER);
+
+      mnt_out_qlane #(
+          .K(K)
+      ) u_qlane (
+          .clk_i       (clk_i),
+          .stage_en_i  (stage_en),
+          .relu_i      (cmd_cfg_relu_i),
+          .acc_i       (emit_acc[j*ACC_W+:ACC_W]),
+          .bias_i      (sel_bias[j*ACC_W+:ACC_W]),
+          .mult_i      (sel_mult[j*ACC_W+:ACC_W]),
+          .shift_i     (sel_shift[j*SHIFT_W+:SHIFT_W]),
+          .acc_code_i  (half_code[j*K+:K]),
+          .bias_code_i (sel_bias_code[j*K+:K]),
+          .mult_code_i (sel_mult_code[j*K+:K]),
+          .shift_code_i(sel_shift_code[j*K+:K]),
+          .tag_i       ({code_kgroup, code_sub[0], QUARTER_HIGH}),
+          .pixel_i     (code_pixel),
+          .byte_o      (lane_bytes[j*8+:8]),
+          .id_o        (lane_id[j*2+:2]),
+          .bad_o       (lane_bad[j])
       );
     end
   endgenerate
@@ -383,7 +460,7 @@ module mnt_out #(
     end else begin
       int_valid_q <= {int_valid_q[LANE_STAGES-1:1], emit_int};
       if (emit_int) begin
-        int_meta_q[1] <= {cap_req_last_q, emit_sub_q[0], cap_live_q};
+        int_meta_q[1] <= {cap_tile_last_q, cap_req_last_q, emit_sub_q[0], cap_live_q};
       end
       for (s = 2; s <= LANE_STAGES; s = s + 1) begin
         if (int_valid_q[s-1]) begin
@@ -399,17 +476,85 @@ module mnt_out #(
   wire int_out_high = int_out_meta[INT_HIGH];
 
   always @(posedge clk_i) begin
-    if (int_out_valid && !int_out_high) begin
+    if (raw_out_valid) begin
+      low_bytes_q <= raw_data_s1[HALF*8-1:0];
+    end else if (int_out_valid && !int_out_high) begin
       low_bytes_q <= lane_bytes;
     end
   end
 
+  // the high half waits one cycle for the check, raw words take both halves
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_push_q <= 1'b0;
+      beat_strb_q <= {STRB_W{1'b0}};
+      beat_last_q <= 1'b0;
+      beat_end_q  <= 1'b0;
+    end else begin
+      beat_push_q <= raw_out_valid || (int_out_valid && int_out_high);
+      if (raw_out_valid) begin
+        beat_strb_q <= raw_strb_s1;
+        beat_last_q <= raw_last_s1;
+        beat_end_q  <= raw_end_s1;
+      end else if (int_out_valid && int_out_high) begin
+        beat_strb_q <= int_out_meta[N-1:0];
+        beat_last_q <= int_out_meta[INT_LAST];
+        beat_end_q  <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (raw_out_valid) begin
+      high_bytes_q <= raw_data_s1[WORD_W-1:HALF*8];
+    end else if (int_out_valid && int_out_high) begin
+      high_bytes_q <= lane_bytes;
+    end
+  end
+
   // an INT8 pixel is one beat, a raw pixel four
-  assign beat_push = raw_out_valid || (int_out_valid && int_out_high);
-  assign beat_data = raw_out_valid ? raw_data_s1 : {lane_bytes, low_bytes_q};
-  assign beat_strb = raw_out_valid ? raw_strb_s1 : int_out_meta[N-1:0];
-  assign beat_last = raw_out_valid ? raw_last_s1 : int_out_meta[INT_LAST];
-  assign beat_end  = raw_out_valid ? raw_end_s1 : 1'b1;
+  assign beat_push = beat_push_q;
+  assign beat_data = {high_bytes_q, low_bytes_q};
+  assign beat_strb = beat_strb_q;
+  assign beat_last = beat_last_q;
+  assign beat_end  = beat_end_q;
+
+  // code and result of the beat, formed from the lane output and the raw word register
+  wire [N:0] beat_code;
+  wire beat_bad;
+
+  mnt_out_beat_check #(
+      .N(N),
+      .K(K)
+  ) u_beat_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (cmd_abort_i || cmd_layer_start_i),
+      .stage_en_i     (stage_en),
+      .emit_par_i     ((^code_live_par) ^ code_flag_par ^ code_sub[0]),
+      .int_valid_i    (int_out_valid),
+      .int_high_i     (int_out_high),
+      .int_live_i     (int_out_meta[N-1:0]),
+      .int_last_i     (int_out_meta[INT_LAST]),
+      .int_tile_last_i(int_out_meta[INT_TILE_LAST]),
+      .lane_bytes_i   (lane_bytes),
+      .lane_id_i      (lane_id),
+      .lane_bad_i     (lane_bad),
+      .raw_load_i     (emit_valid_q && cmd_cfg_raw_i),
+      .quarter_code_i (quarter_code),
+      .sub_i          (code_sub),
+      .pixel_i        (code_pixel),
+      .live_par_i     (code_live_par),
+      .flag_par_i     (code_flag_par),
+      .raw_valid_i    (raw_out_valid),
+      .raw_data_i     (raw_data_s1),
+      .raw_strb_i     (raw_strb_s1),
+      .raw_last_i     (raw_last_s1),
+      .raw_end_i      (raw_end_s1),
+      .raw_tile_last_i(raw_tile_last_s1),
+      .code_o         (beat_code),
+      .bad_o          (beat_bad)
+  );
 
   mnt_out_wr #(
       .N         (N),
@@ -458,7 +603,7 @@ module mnt_out #(
   );
 
   wire pipe_idle = !(|rd_valid_d_q) && !emit_valid_q && !raw_valid_s1 && !(|int_valid_q) &&
-      !bank_free_q && recheck_idle;
+      !beat_push_q && !bank_free_q && recheck_idle;
 
   assign out_acc_rd_en_o = rd_en;
   assign out_acc_rd_bank_o = rd_bank;
