@@ -2,7 +2,8 @@ module mnt_out_chk #(
     parameter int N = 32,
     parameter int BEAT_DEPTH = 32,
     parameter int REQ_DEPTH = 16,
-    parameter int TILE_DEPTH = 4
+    parameter int TILE_DEPTH = 4,
+    parameter int OUT_K = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -74,7 +75,30 @@ module mnt_out_chk #(
     input logic                            tile_push,
     input logic [$clog2(TILE_DEPTH+1)-1:0] tile_count,
     input logic                            beat_push,
-    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count,
+
+    // output checks
+    input logic                   cap_take,
+    input logic [    N*OUT_K-1:0] cap_code,
+    input logic                   emit_int,
+    input logic [   (N/2)*32-1:0] emit_acc,
+    input logic [   (N/2)*32-1:0] sel_bias,
+    input logic [   (N/2)*32-1:0] sel_mult,
+    input logic [    (N/2)*6-1:0] sel_shift,
+    input logic [(N/2)*OUT_K-1:0] half_code,
+    input logic [(N/2)*OUT_K-1:0] sel_bias_code,
+    input logic [(N/2)*OUT_K-1:0] sel_mult_code,
+    input logic [(N/2)*OUT_K-1:0] sel_shift_code,
+    input logic [            1:0] code_kgroup,
+    input logic [            1:0] code_sub,
+    input logic                   int_out_valid,
+    input logic [        N/2-1:0] lane_bad,
+    input logic                   beat_out,
+    input logic [        8*N-1:0] beat_out_data,
+    input logic [          N-1:0] beat_out_strb,
+    input logic                   beat_out_last,
+    input logic [            N:0] beat_code,
+    input logic                   beat_bad
 );
 
   // shared sizes, only some are used here
@@ -84,6 +108,9 @@ module mnt_out_chk #(
 
   // entries of the re-check result queue
   localparam int RESULT_DEPTH = 6;
+
+  // residues of the output checks
+  localparam int OUT_M = (1 << OUT_K) - 1;
 
   typedef struct packed {
     logic [31:0] seq;
@@ -436,6 +463,59 @@ module mnt_out_chk #(
     end
   end
 
+  // Codes formed here with the modulo operator, apart from the design's folding: the codes of the
+  // captured lanes, of the operands at every lane input and of every finished beat.
+  function automatic int unsigned residue(longint unsigned value, longint unsigned tag);
+    return int'((value % 64'(OUT_M) + tag % 64'(OUT_M)) % 64'(OUT_M));
+  endfunction
+
+  logic [N*OUT_K-1:0] cap_code_expected;
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      automatic int unsigned quarter = c / (N / 4);
+      cap_code_expected[c*OUT_K+:OUT_K] =
+          OUT_K'(residue(acc_out_rd_data_i[c*ACC_W+:ACC_W], 64'(quarter)));
+    end
+  end
+
+  logic operand_codes_ok;
+  always_comb begin
+    operand_codes_ok = 1'b1;
+    for (int j = 0; j < N / 2; j++) begin
+      automatic int unsigned tag = 32'({code_kgroup, code_sub[0], j >= N / 4});
+      automatic logic [OUT_K-1:0] acc = OUT_K'(residue(emit_acc[j*ACC_W+:ACC_W], 64'(tag % 4)));
+      automatic logic [OUT_K-1:0] bias = OUT_K'(residue(sel_bias[j*ACC_W+:ACC_W], 64'(tag)));
+      automatic logic [OUT_K-1:0] mult = OUT_K'(residue(sel_mult[j*ACC_W+:ACC_W], 64'(tag)));
+      automatic logic [OUT_K-1:0] shift = OUT_K'(residue(sel_shift[j*6+:6], 64'(tag)));
+      if (half_code[j*OUT_K+:OUT_K] != acc || sel_bias_code[j*OUT_K+:OUT_K] != bias ||
+          sel_mult_code[j*OUT_K+:OUT_K] != mult || sel_shift_code[j*OUT_K+:OUT_K] != shift) begin
+        operand_codes_ok = 1'b0;
+      end
+    end
+  end
+
+  logic [N:0] beat_code_expected;
+  always_comb begin
+    beat_code_expected[N] = beat_out_last;
+    for (int b = 0; b < N; b++) begin
+      beat_code_expected[b] = ^{beat_out_data[b*8+:8], beat_out_strb[b]};
+    end
+  end
+
+  a_cap_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cap_take |=> cap_code == $past(
+      cap_code_expected
+  ));
+  a_operand_codes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_int && live |-> operand_codes_ok);
+  a_lanes_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int_out_valid && live |-> lane_bad == '0);
+  a_beat_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_out |->
+      beat_code == beat_code_expected);
+  a_beat_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_out && live |-> !beat_bad);
+
   // handshake stability
   a_param_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -608,7 +688,8 @@ module mnt_out_chk #(
 endmodule
 
 bind mnt_out mnt_out_chk #(
-    .N(N)
+    .N    (N),
+    .OUT_K(K)
 ) u_mnt_out_chk (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
@@ -671,5 +752,26 @@ bind mnt_out mnt_out_chk #(
     .tile_push                  (tile_push),
     .tile_count                 (u_wr.tile_count),
     .beat_push                  (u_wr.beat_in),
-    .beat_count                 (u_wr.beat_count)
+    .beat_count                 (u_wr.beat_count),
+    .cap_take                   (cap_take),
+    .cap_code                   (u_cap_code.code_q),
+    .emit_int                   (emit_int),
+    .emit_acc                   (emit_acc),
+    .sel_bias                   (sel_bias),
+    .sel_mult                   (sel_mult),
+    .sel_shift                  (sel_shift),
+    .half_code                  (half_code),
+    .sel_bias_code              (sel_bias_code),
+    .sel_mult_code              (sel_mult_code),
+    .sel_shift_code             (sel_shift_code),
+    .code_kgroup                (code_kgroup),
+    .code_sub                   (code_sub),
+    .int_out_valid              (int_out_valid),
+    .lane_bad                   (lane_bad),
+    .beat_out                   (beat_push),
+    .beat_out_data              (beat_data),
+    .beat_out_strb              (beat_strb),
+    .beat_out_last              (beat_last),
+    .beat_code                  (beat_code),
+    .beat_bad                   (beat_bad)
 );
