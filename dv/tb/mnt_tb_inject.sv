@@ -918,5 +918,358 @@ module mnt_tb_inject #(
     end
   endtask
 
+  // Output stage: the stored parameters, the requantization lanes, the raw word register and the
+  // beat sideband. Each flip waits for a negative edge at which its register holds a valid value,
+  // so the value is used at the next rising edge. Verilator refuses these writes and forces, so
+  // there a flip or force does nothing and returns ok = 0 (old equal to now for a parameter).
+  localparam int OUT_HALF = N / 2;
+  localparam int OUT_QUARTER = N / 4;
+  localparam int OUT_WAIT_MAX = 20_000;
+
+  // beats that left the lanes with a failed output check, counted from the start of the run
+  int out_bad_beats = 0;
+  always @(posedge tb.clk)
+    if (tb.dut.u_out.beat_push === 1'b1 && tb.dut.u_out.beat_bad === 1'b1) out_bad_beats++;
+
+  // the output stage's bound checker, whose fault-free properties an injection breaks on purpose
+  task automatic out_checks(bit on);
+    if (on) $asserton(0, tb.dut.u_out);
+    else $assertoff(0, tb.dut.u_out);
+  endtask
+
+  // waits for a negative edge at which bit `stage` of the int8 valid line, or the raw word
+  // register (stage 0), holds a value; returns 0 after OUT_WAIT_MAX cycles without one
+  task automatic out_wait_valid(int stage, output bit found);
+    found = 1'b0;
+    for (int cycle = 0; cycle < OUT_WAIT_MAX && !found; cycle++) begin
+      @(negedge tb.clk);
+      if (stage == 0) found = (tb.dut.u_out.raw_valid_s1 === 1'b1);
+      else found = (tb.dut.u_out.int_valid_q[stage] === 1'b1);
+    end
+  endtask
+
+  // one bit of a field, the stage's registers counted in declaration order, flipped in place
+  int out_index;
+  int out_bits;
+  bit out_ok;
+  bit out_done;
+  logic [127:0] out_old;
+  logic [127:0] out_now;
+
+`ifdef VERILATOR
+  `define MNT_OUT_FLIP(target) \
+    begin \
+      out_bits = out_bits + $bits(target); \
+    end
+  `define MNT_OUT_FLIP_BIT(target) \
+    begin \
+      out_bits = out_bits + 1; \
+    end
+`else
+  `define MNT_OUT_FLIP_BIT(target) \
+    begin \
+      if (!out_ok && out_index == 0) begin \
+        out_old = 128'(target); \
+        target = ~target; \
+        out_now = 128'(target); \
+        out_ok = 1'b1; \
+      end else if (!out_ok) begin \
+        out_index = out_index - 1; \
+      end \
+      out_bits = out_bits + 1; \
+    end
+  `define MNT_OUT_FLIP(target) \
+    begin \
+      if (!out_ok && out_index >= 0 && out_index < $bits(target)) begin \
+        out_old = 128'(target); \
+        target[out_index] = ~target[out_index]; \
+        out_now = 128'(target); \
+        out_ok = 1'b1; \
+      end else if (!out_ok) begin \
+        out_index = out_index - $bits(target); \
+      end \
+      out_bits = out_bits + $bits(target); \
+    end
+`endif
+
+  // lane flips: stage 1 to 9 the datapath registers of that stage, 11 to 19 the lane check's
+  // registers that travel with the value of stage 1 to 9
+  int out_lane_req;
+  int out_stage_req;
+  event out_lane_fire;
+
+  // lane forces: 0 the adder's sum, 1 the product into its register, 2 the shifter's output
+  int out_unit_req;
+  logic [32:0] out_sum_force;
+  logic [63:0] out_product_force;
+  logic [64:0] out_fine_force;
+  logic [63:0] out_mask;
+  event out_force_on;
+  event out_force_off;
+
+  for (genvar j = 0; j < OUT_HALF; j++) begin : g_out_lane
+    always @(out_lane_fire)
+      if (out_lane_req == j) begin
+        case (out_stage_req)
+          1: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.acc_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.bias_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.mult_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s1)
+          end
+          2: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.mult_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s2)
+          end
+          3: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.low_low_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.low_high_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.high_low_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.high_high_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s3)
+          end
+          4: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.low_low_s4)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.mid_s4)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.high_high_s4)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s4)
+          end
+          5: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.prod_low_s5)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.prod_high_s5)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s5)
+          end
+          6: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.prod_s6)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s6)
+          end
+          7: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.coarse_s7)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine_s7)
+          end
+          8: `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine_s8)
+          9: `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.byte_s9)
+          11: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.acc_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.bias_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.mult_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_s1)
+          end
+          12: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.sum_res_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.mult_res_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_res_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_s2)
+          end
+          13, 14, 15, 16: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.prod_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[out_stage_req-10])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[out_stage_req-10])
+          end
+          17, 18: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.prod_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.rem_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[out_stage_req-10])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[out_stage_req-10])
+          end
+          19: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.byte_s9)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[9])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[9])
+          end
+          default: ;
+        endcase
+        out_done = 1'b1;
+      end
+
+`ifndef VERILATOR
+    always @(out_force_on)
+      if (out_lane_req == j) begin
+        case (out_unit_req)
+          0: begin
+            out_sum_force = tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum ^ out_mask[32:0];
+            force tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum = out_sum_force;
+          end
+          1: begin
+            out_product_force = tb.dut.u_out.g_lane[j].u_qlane.u_lane.product ^ out_mask;
+            force tb.dut.u_out.g_lane[j].u_qlane.u_lane.product = out_product_force;
+          end
+          2: begin
+            out_fine_force = tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine ^ {1'b0, out_mask};
+            force tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine = out_fine_force;
+          end
+          default: ;
+        endcase
+        out_done = 1'b1;
+      end
+
+    always @(out_force_off)
+      if (out_lane_req == j) begin
+        release tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum;
+        release tb.dut.u_out.g_lane[j].u_qlane.u_lane.product;
+        release tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine;
+      end
+`endif
+  end
+
+  // one bit of a register of stage `stage` (1 to 9, or 11 to 19 for the lane check) of lane
+  // `lane`, flipped while the stage holds a valid value; bits is the width of the stage's
+  // registers together, old and now give the 128-bit window of the register that holds the bit
+  task automatic out_lane_flip(int lane, int stage, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output int bits, output bit ok);
+    bit found;
+    out_wait_valid(stage > 10 ? stage - 10 : stage, found);
+    out_lane_req = lane;
+    out_stage_req = found ? stage : 0;
+    out_index = bit_index;
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_done = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    ->out_lane_fire;
+    fork
+      wait (out_done);
+      #1;
+    join_any
+    disable fork;
+    old = out_old;
+    now = out_now;
+    bits = out_bits;
+    ok = out_ok;
+  endtask
+
+  // The output of a lane's adder (unit 0, 33 bits), multiplier product into its register (unit 1,
+  // 64 bits) or shifter (unit 2, 65 bits) XOR mask for `cycles` evaluations, each one taken by
+  // the next stage. ok is 0 when no valid value came or the lane does not exist.
+  task automatic out_lane_force(int lane, int unit, logic [63:0] xor_mask, int cycles,
+                                output bit ok);
+    bit found;
+    ok = 1'b0;
+`ifndef VERILATOR
+    if (lane < 0 || lane >= OUT_HALF || unit < 0 || unit > 2) return;
+    for (int done = 0; done < cycles; done++) begin
+      out_wait_valid(unit == 0 ? 1 : (unit == 1 ? 5 : 7), found);
+      if (!found) return;
+      out_lane_req = lane;
+      out_unit_req = unit;
+      out_mask = xor_mask;
+      out_done = 1'b0;
+      ->out_force_on;
+      wait (out_done);
+      @(posedge tb.clk);
+      #1;
+      ->out_force_off;
+      ok = 1'b1;
+    end
+`endif
+  endtask
+
+  // one bit of the raw word register while it holds a raw beat
+  task automatic out_raw_flip(int bit_index, output logic [127:0] old, output logic [127:0] now,
+                              output int bits, output bit ok);
+    bit found;
+    out_index = bit_index;
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    out_wait_valid(0, found);
+    if (found) `MNT_OUT_FLIP(tb.dut.u_out.raw_data_s1)
+    old = out_old;
+    now = out_now;
+    bits = out_bits;
+    ok = out_ok;
+  endtask
+
+  // One bit of the beat sideband while it holds a valid value: field 0 a strobe (bit_index is the
+  // channel, or the byte of a raw beat), 1 the request-last flag, 2 the half flag (the end-of-pixel
+  // flag of a raw beat), 3 the tile-last flag. An int8 value is flipped in the first stage of the
+  // lane sideband, a raw beat in the raw beat registers.
+  task automatic out_meta_flip(int field, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output int bits, output bit ok);
+    bit found;
+    bit raw;
+    raw = (tb.dut.u_out.cmd_cfg_raw_i === 1'b1);
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    out_wait_valid(raw ? 0 : 1, found);
+    if (found && raw) begin
+      out_index = bit_index;
+      case (field)
+        0: `MNT_OUT_FLIP(tb.dut.u_out.raw_strb_s1)
+        1: `MNT_OUT_FLIP_BIT(tb.dut.u_out.raw_last_s1)
+        2: `MNT_OUT_FLIP_BIT(tb.dut.u_out.raw_end_s1)
+        3: `MNT_OUT_FLIP_BIT(tb.dut.u_out.raw_tile_last_s1)
+        default: ;
+      endcase
+    end else if (found) begin
+      case (field)
+        0: out_index = bit_index;
+        1: out_index = N + 1;
+        2: out_index = N;
+        3: out_index = N + 2;
+        default: out_index = -1;
+      endcase
+      `MNT_OUT_FLIP(tb.dut.u_out.int_meta_q[1])
+    end
+    old = out_old;
+    now = out_now;
+    bits = out_bits;
+    ok = out_ok;
+  endtask
+
+  // One bit of a stored parameter of output channel `channel` (0 bias, 1 multiplier, 2 shift),
+  // flipped at once and without its code. Channel c of any k-group g = c / N sits in buffer g mod
+  // 2 at position c mod N. old and now are the 32-bit value, or the 6-bit shift.
+  task automatic out_param_flip(int field, int channel, int bit_index, output logic [127:0] old,
+                                output logic [127:0] now);
+    int position;
+    int slot;
+    int buffer;
+    buffer = (channel / N) % 2;
+    position = channel % N;
+    slot = buffer * 4 + position / OUT_QUARTER;
+    old = '0;
+    now = '0;
+    case (field)
+      0: begin
+        old = 128'(tb.dut.u_out.u_param.bias_q[slot][(position%OUT_QUARTER)*32+:32]);
+        now = old ^ (128'(1) << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_out.u_param.bias_q[slot][(position%OUT_QUARTER)*32+:32] = now[31:0];
+`endif
+      end
+      1: begin
+        old = 128'(tb.dut.u_out.u_param.mult_q[slot][(position%OUT_QUARTER)*32+:32]);
+        now = old ^ (128'(1) << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_out.u_param.mult_q[slot][(position%OUT_QUARTER)*32+:32] = now[31:0];
+`endif
+      end
+      2: begin
+        old = 128'(tb.dut.u_out.u_param.shift_q[buffer][position*6+:6]);
+        now = old ^ (128'(1) << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_out.u_param.shift_q[buffer][position*6+:6] = now[5:0];
+`endif
+      end
+      default: ;
+    endcase
+`ifdef VERILATOR
+    now = old;
+`endif
+  endtask
+
+  `undef MNT_OUT_FLIP
+  `undef MNT_OUT_FLIP_BIT
+
   `undef MNT_FLIP
 endmodule
