@@ -93,27 +93,51 @@ module mnt_out_param_code #(
     end
   endgenerate
 
-  // codes of one beat, a word beat holds N/4 values and the shift beat N
+  // a word beat holds N/4 values, whose residues are registered before the tag is added, so
+  // the fold does not share a cycle with the wires from the DMA
+  wire [QUARTER*K-1:0] word_res;
   wire [QUARTER*K-1:0] word_codes;
   wire [N*K-1:0] shift_codes;
+  reg [QUARTER*K-1:0] word_res_q;
+  reg [K-1:0] word_tag_q;
+  reg [2:0] slot_q;
+  reg bias_write_q;
+  reg mult_write_q;
 
   genvar w;
   generate
     for (w = 0; w < QUARTER; w = w + 1) begin : g_word
-      wire [K-1:0] value_res;
-
       mnt_out_residue #(
           .WIDTH(ACC_W),
           .K    (K)
       ) u_value (
           .value_i  (data_i[w*ACC_W+:ACC_W]),
-          .residue_o(value_res)
+          .residue_o(word_res[w*K+:K])
       );
 
-      assign word_codes[w*K+:K] = mod_add(value_res, word_tag);
+      assign word_codes[w*K+:K] = mod_add(word_res_q[w*K+:K], word_tag_q);
     end
   endgenerate
 
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bias_write_q <= 1'b0;
+      mult_write_q <= 1'b0;
+    end else begin
+      bias_write_q <= bias_write_i;
+      mult_write_q <= mult_write_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (bias_write_i || mult_write_i) begin
+      word_res_q <= word_res;
+      word_tag_q <= word_tag;
+      slot_q <= slot_i;
+    end
+  end
+
+  // the shift beat holds N values of six bits
   genvar c;
   generate
     for (c = 0; c < N; c = c + 1) begin : g_shift
@@ -137,11 +161,11 @@ module mnt_out_param_code #(
   reg [N*K-1:0] shift_code_q[0:1];
 
   always @(posedge clk_i) begin
-    if (bias_write_i) begin
-      bias_code_q[slot_i] <= word_codes;
+    if (bias_write_q) begin
+      bias_code_q[slot_q] <= word_codes;
     end
-    if (mult_write_i) begin
-      mult_code_q[slot_i] <= word_codes;
+    if (mult_write_q) begin
+      mult_code_q[slot_q] <= word_codes;
     end
     if (shift_write_i) begin
       shift_code_q[shift_slot_i] <= shift_codes;
