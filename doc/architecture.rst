@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, the output stage's re-check of every drained pixel, and the output stage's residue codes and checks of the parameters, the lanes and the finished beats.
 
 Naming
 ------
@@ -345,6 +345,72 @@ A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and 
 Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes and the inverted checksum lane are reduced by a tree of 3:2 carry-save adders to two words, and the pixel fails when the two words plus one are not zero modulo 2^32, which is tested bit by bit without a carry chain. The difference d is therefore tested exactly, and a single wrong word in any lane, the checksum lane included, fails its pixel. Half of the tree's levels are computed in the cycle of the read data and the rest with the test in the next cycle, so the result is known two cycles after the read data. A beat enters the write buffer (32 beats) only together with the result of its pixel. A raw beat reaches the gate with the result of its pixel, and an INT8 beat later. The write buffer's requests follow the contract of the DMA clients above. A request goes to the DMA once its last beat is buffered, and its beats leave the buffer as the DMA pulls them. From the first failing pixel of a tile on, no beat of the tile is buffered, and every request of the tile that holds a failing or later pixel is dropped with the beats already buffered for it. A request whose beats all passed is presented to the DMA and completes normally, because its pixels come before the failing one. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
 
 The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
+
+Output checks
+~~~~~~~~~~~~~
+
+Every value that leaves the drain re-check is checked again on its way to the write buffer, with residue codes carried beside the datapath. A code is the residue modulo m = 2^K − 1 with K = ``OUT_RES_K`` from the parameter file, 4 in this version (m = 15), and 2 or 8 are allowed. Because K divides 16, the weights 2^16, 2^32 and 2^64 are all 1 modulo m. The residue of a 32-bit or 64-bit word is therefore the sum of its K-bit chunks, the sign bit of a two's-complement value weighs −1, and multiplying by 2^sh rotates a residue by sh mod K. ``mnt_out_residue`` adds the chunks in 3:2 levels whose carry out of the top bit wraps to bit 0 and ends with one K-bit addition with end-around carry. A single wrong bit changes a value by a power of two, which is never a multiple of m, so every single-bit error of a checked register is seen. K = 4 is kept until the stuck-at coverage of one lane with its check (``mnt_out_qlane``) has been measured.
+
+The codes start where each value enters the output stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Code
+     - Formed in
+   * - bias, multiplier and shift of a channel
+     - residue plus the tag {k-group[1:0], quarter}, stored beside the value
+     - ``mnt_out_param_code``, from the read beat that loads the value
+   * - accumulator of lane c
+     - residue plus the quarter c / (N/4)
+     - ``mnt_out_cap_code``, from the bank read data that the drain re-check sees, as the pixel is captured
+   * - live mask, request-last and tile-last of a pixel
+     - parity of each quarter of the live mask, and the parity of the two flags
+     - ``mnt_out_walk_code``, where the walk takes the job and issues the pixel
+   * - k-group and pixel of a read
+     - the k-group's two low bits and the pixel's lowest bit
+     - ``mnt_out_walk_code`` and the walk's pixel count
+
+The tag of a parameter counts the beats of its load apart from the loader's own count, so a beat that is written to the wrong slot keeps the tag of the quarter it came from. The residues of a bias or multiplier beat are registered before the tag is added, so their codes are stored one cycle after the values, well before the load reports done. A lane subtracts from every operand code the tag it expects: the k-group bits of its read, the half from the emission position that ``mnt_out_cap_code`` counts apart from ``emit_sub_q``, and the quarter of the lane. An operand of another channel, half, buffer or k-group, or a parameter left in a buffer by the load two k-groups earlier, arrives with its own tag and fails the first check that reads it.
+
+Each requantization lane is checked by ``mnt_out_lane_check``, which runs beside ``mnt_out_lane`` with the same stage enables. The table gives the register each check reads and what it must satisfy, with r() the residue, t the biased accumulator, u the product, q the quotient and rem the low sh bits of u.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register
+     - Check
+   * - 2
+     - ``sum_s2`` (33 bits with the carry), ``mult_s2``
+     - r(sum) + carry = r(acc) + r(b), and r(mult) = r(m)
+   * - 6
+     - ``prod_s6``, ``shift_s6``
+     - r(u) = r(t) · r(m), with r(t) = r(sum) − carry − sign of t and the multiplier's sign taken off r(m), and r(shift) equal to its code
+   * - 7
+     - ``fine_s7``
+     - equal to the low three bits of the checked shift
+   * - 8
+     - ``fine_s8``
+     - r(q) · 2^sh + r(rem) = r(u), with rem masked from ``prod_s6``, and the round bit equal to bit sh − 1 of u
+   * - 9
+     - ``byte_s9``
+     - equal to the byte decided again from the whole quotient and the round bit
+
+The wrapped value t is taken from the 33-bit sum, so its residue is derived from bits that the stage 2 check has already covered. The saturation and ReLU decision of stage 9 is made by comparisons of the 64-bit quotient in the check module, apart from the datapath's decision on the quotient's upper bits. The check also carries the pixel's lowest bit and the half beside the residues, with the lane's own stage enables, so a stage that keeps the value of the half before it or loses one is seen where the value leaves the lane.
+
+``mnt_out_beat_check`` takes every half of an INT8 pixel at the lane output and every raw word in the raw word register. For an INT8 half, every lane must report no failure and hold the expected pixel bit and the half that the sideband names, and the sideband's live mask, request-last, tile-last and half flag must match the parity carried from the walk and the emission position. A high half must follow a low half. For a raw word, the residue of each of its N/4 words must match the captured code less the quarter that the emission position names, the four strobes of each lane must be equal and match the quarter's live parity, and the end and last flags must agree with the quarter and the flag parity. The expected pixel bit, and for raw beats the quarter, come from a position count kept in the check module. It advances with every beat and restarts after the last pixel of a tile, so a lost, repeated or misplaced beat fails the rest of its own tile and the next tile starts clean.
+
+The beat leaves one cycle after its high half or raw word, together with its code and result (``beat_code``, ``beat_bad``). The code holds the even parity of each byte with its strobe and a copy of the last flag, and it is formed from ``byte_s9`` and the raw word register, the registers the checks read. The low half waits in ``low_bytes_q`` with its byte parities and its result. The result goes with the beat to the write buffer's gate, which handles it like a failed re-check of its pixel. The extra register stage adds one cycle to a drain and leaves the measured utilization unchanged.
+
+The checks have these limits.
+
+* Two or more wrong bits whose sum is a multiple of m are not seen, so a stuck-at fault inside the arithmetic can pass at some values and is seen at a later one.
+* An error on a multiplier operand inside the multiplier is not seen by the product check when the other operand's residue is 0, one value in m. The operand registers themselves are checked at stage 2.
+* A shift amount inside the coarse or fine shifter that is off by a multiple of K changes q by a power of 2^K, which keeps the residue when the bits it skips have residue 0. The fine amount register is compared as it is, the shifter's internal selects are not.
+* With K = 2 the tag weights 4 and 8 are 1 and 2 modulo 3, so some confusions of buffer and k-group carry equal tags. A parameter left from an earlier layer whose k-group is equal modulo 4 carries a matching tag at any K.
+* The code protects the beat from the lane output on. The write buffer and the DMA's write data register check it.
 
 Bank ownership
 ~~~~~~~~~~~~~~
