@@ -920,8 +920,9 @@ module mnt_tb_inject #(
 
   `undef MNT_FLIP
 
-  // Write buffer and the DMA's write data register. These registers and the buffer memory have
-  // no reset, so the flips below are deposits that Verilator takes as well.
+  // Write buffer and the DMA's write data register. A Verilator build refuses testbench writes
+  // into registers that the design assigns, so there a flip is made only in the buffer memory and
+  // at the write data port, and ok is 0 otherwise.
 
   localparam int BUF_DATA = 0;
   localparam int BUF_STROBE = 1;
@@ -971,10 +972,13 @@ module mnt_tb_inject #(
     if (in_memory) begin
       slot = int'(tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q) % BUF_DEPTH;
       beat = tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot];
-    end else if (tb.dut.u_out.u_wr.u_beat_fifo.head_cnt_q != 0) begin
-      beat = tb.dut.u_out.u_wr.u_beat_fifo.head0_q;
     end else begin
+`ifdef VERILATOR
       return;
+`else
+      if (tb.dut.u_out.u_wr.u_beat_fifo.head_cnt_q == 0) return;
+      beat = tb.dut.u_out.u_wr.u_beat_fifo.head0_q;
+`endif
     end
     wide = 1024'(beat >> lsb) & ((1024'(1) << width) - 1);
     old = 128'(wide >> (bit_index / 128 * 128));
@@ -982,7 +986,9 @@ module mnt_tb_inject #(
     wide = 1024'(beat >> lsb) & ((1024'(1) << width) - 1);
     now = 128'(wide >> (bit_index / 128 * 128));
     if (in_memory) tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot] = beat;
+`ifndef VERILATOR
     else tb.dut.u_out.u_wr.u_beat_fifo.head0_q = beat;
+`endif
     ok = 1'b1;
   endtask
 
@@ -1008,6 +1014,7 @@ module mnt_tb_inject #(
     width = (field == WREG_DATA) ? 8 * N : (field == WREG_STROBE) ? N : 0;
     if (bit_index < 0 || bit_index >= width) return;
     if (while_presented) begin
+`ifndef VERILATOR
       if (tb.dut.u_dma.u_wr.w_valid_q !== 1'b1 || tb.dut.axi_wready_i !== 1'b0) return;
       if (field == WREG_DATA) begin
         old = 128'(tb.dut.u_dma.u_wr.w_data_q >> (bit_index / 128 * 128));
@@ -1019,6 +1026,7 @@ module mnt_tb_inject #(
         now = 128'(tb.dut.u_dma.u_wr.w_strb_q);
       end
       ok = 1'b1;
+`endif
       return;
     end
     n = 0;
