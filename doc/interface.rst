@@ -228,7 +228,7 @@ CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes ever
 Clean abort
 ~~~~~~~~~~~
 
-A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address later than 8 cycles after the access phase of the ABORT write or the error response, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct.
+A bus error, a software abort and an uncorrectable tile end the layer through the clean abort. The engine issues no new AXI address later than 8 cycles after the access phase of the ABORT write or the error response, lets every AXI transaction it has issued complete (read data is discarded, write bursts whose address was issued send all their data), starts no new pass and no new tile output, and ends the layer with its code when nothing is outstanding. Every output byte written during the layer is correct, except in a layer in which the AXI write data register failed its check while its beat was presented (see Tiles and checks). Such a layer ends with code UNCORRECTABLE and ``fault_o`` when it ends through the clean abort, even where the tile's retry has already written the beat again, because the engine does not track which tiles have been written again.
 
 A cause of the clean abort is acted on in the cycle given below.
 
@@ -238,7 +238,7 @@ A cause of the clean abort is acted on in the cycle given below.
 * A second failing verdict of a tile is acted on in the cycle after the verdict is taken.
 * A failed check of the command processor's own records is acted on in the first cycle in which the failing record is checked (for a refused verdict, the cycle after it is taken).
 
-The first cause that is acted on gives the layer its code. Of causes acted on in the same cycle, a second failure, a passed bound or a record check comes first, then a bus error, then CTRL.ABORT. From the next cycle the layer is ending through the clean abort, and a later cause changes neither the code nor ``fault_o``, registers no bus error, and appends no record-check entry, because the records are not checked while the layer aborts. No record of the command processor is checked between layers either, because the next layer start writes them again. A layer never ends before an error response that it has received is acted on, so an error response that is the last response of a layer whose tiles are all written ends that layer with the error's code. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
+The first cause that is acted on gives the layer its code. Of causes acted on in the same cycle, a second failure, a passed bound or a record check comes first, then a bus error, then CTRL.ABORT. From the next cycle the layer is ending through the clean abort, and a later cause changes neither the code nor ``fault_o``, with one exception: a layer in which the AXI write data register failed its check while its beat was presented, at any time from the layer's start, ends with code UNCORRECTABLE and ``fault_o`` rises, whatever the first cause was. The tile of that beat may have been written wrong on the bus, and the retry that would write it again does not run during the abort. LAYER_STATUS bits 10:8 and ERR_ADDR are then not written. Otherwise a later cause registers no bus error, and appends no record-check entry, because the records are not checked while the layer aborts. No record of the command processor is checked between layers either, because the next layer start writes them again. A layer never ends before an error response that it has received is acted on, so an error response that is the last response of a layer whose tiles are all written ends that layer with the error's code. Tiles not yet written stay unwritten, and a tile whose output was being written when the abort began can be partly written.
 
 Layer descriptor
 ----------------
@@ -461,14 +461,14 @@ The output path after the drain re-check is checked as well. The bias, multiplie
    * - a buffered beat, as the AXI write data register takes it
      - the beat is sent with WSTRB all low, so it writes no byte, because its burst address has already been issued and AXI requires every beat of the burst. The other beats of the burst are sent as buffered
    * - the AXI write data register, while WVALID is high and the beat waits for WREADY
-     - the beat is already on the bus and some of its bytes may be written. The tile fails all the same, and the retry writes it again or the layer ends UNCORRECTABLE with ``fault_o``, so no byte is written silently
+     - the beat is already on the bus and some of its bytes may be written. The tile fails all the same, and the retry writes it again. When the layer ends through the clean abort before that, for any cause, it ends UNCORRECTABLE with ``fault_o``, so no byte is written silently
 
 A tile whose output check fails is written by its retry in full. Every byte of the first attempt that reached memory is written again by the retry.
 
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. An entry is appended for every verdict other than CLEAN, for every verdict of a second attempt, CLEAN included, for every failed drain re-check and for a passed progress bound, in the order in which they occur and before the layer's end is reported. An entry that arrives while the log holds 16 entries is dropped and counted in CNT_LOG_DROPPED, and IRQ_STATUS.LOG_OVERFLOW is set.
+The error log is a FIFO of 16 entries. An entry is appended for every verdict other than CLEAN, for every verdict of a second attempt, CLEAN included, for every tile whose drain re-check or output check failed and for a passed progress bound, in the order in which they occur and before the layer's end is reported. An entry that arrives while the log holds 16 entries is dropped and counted in CNT_LOG_DROPPED, and IRQ_STATUS.LOG_OVERFLOW is set.
 
 .. list-table::
    :header-rows: 1
@@ -546,10 +546,10 @@ Requests that meet
      - the layer ends with the read error's code (RD_SLVERR or RD_DECERR), LAYER_STATUS bits 10:8 give the read client, and ERR_ADDR the start address of the read burst
    * - a DMA request whose address or length fails its parity, in any cycle of the layer
      - a request that fails before its valid is asserted is never presented. One that fails after it is presented completes on the bus with all its write beats, because AXI does not allow a request to be withdrawn. In both cases the layer ends with code UNCORRECTABLE through the clean abort with ``fault_o`` and the record-check entry, and a bus error of the same cycle is not reported
-   * - a verdict that gives an error-log entry, taken in the cycle in which a failed drain re-check of another tile is reported
+   * - a verdict that gives an error-log entry, taken in the cycle in which a failed drain re-check or output check of another tile is reported
      - both entries are appended, the verdict's entry first
    * - an output check of a tile fails while the layer is ending through the clean abort
-     - no entry, no retry. The bursts already issued are completed with their buffered beats and checks, and a beat that fails as it is taken into the write data register is sent with WSTRB all low
+     - no entry, no retry. The bursts already issued are completed with their buffered beats and checks, and a beat that fails as it is taken into the write data register is sent with WSTRB all low. A failure of the write data register while its beat is presented makes the layer end UNCORRECTABLE with ``fault_o``, as it does at any time in the layer
    * - an output check fails in a tile whose drain re-check also fails
      - one entry of kind CHECKER with syndrome bits 4 and 6, then one retry of the tile
    * - an output check fails in the second attempt of a tile
