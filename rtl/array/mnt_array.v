@@ -271,8 +271,11 @@ module mnt_array #(
   // The checksum lane takes its sideband from the check point, not from the accumulator's lane
   // chain, so a wrong pixel or bank in the data lanes leaves the checksum word where it belongs
   // and the drain re-check fails. The head decision travels in a line of its own, so the checksum
-  // lane's valid never passes through the data lanes.
+  // lane's valid never passes through the data lanes. Its bank is taken from the pass record while
+  // the record is sound, because a bank bit that flips in the line behind the head would send the
+  // checksum word into the other bank, whose tile may be draining.
   reg [N-1:0] head_keep_q;
+  wire chk_bank;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,7 +289,7 @@ module mnt_array #(
   assign arr_acc_ck_pass_first_o = side_first[SIDE_DEPTH];
   assign arr_acc_ck_tile_first_o = side_tile_first[SIDE_DEPTH];
   assign arr_acc_ck_tile_last_o = side_tile_last[SIDE_DEPTH];
-  assign arr_acc_ck_bank_o = side_bank[SIDE_DEPTH];
+  assign arr_acc_ck_bank_o = chk_bank;
   assign arr_acc_ck_pixel_o = side_pixel[SIDE_DEPTH*PIX_W+:PIX_W];
 
   // taps behind each row's checksum cell
@@ -314,7 +317,6 @@ module mnt_array #(
   wire exit_first;
   wire exit_next_valid;
   wire exit_next_first;
-  wire chk_bank;
   wire exit_idle;
   wire side_idle;
   wire [2:0] seq_rec;

@@ -231,7 +231,7 @@ module mnt_array_side #(
   wire end_now = trusted ? (exp_last && rec[REC_TILE_LAST]) : (chk_last && chk_tile_last_i);
   wire end_bank = trusted ? rec_bank : chk_bank_i;
 
-  // a fault is charged to the bank of a sound record, else to the travelling bank
+  // faults and the checksum lane's word go to a sound record's bank, else to the travelling bank
   wire head_trusted = line_ok[HEAD-1] && (!head_valid || head_rec_ok);
   wire head_bank = (head_trusted && head_valid) ? head_rec_bank : head_bank_i;
   wire chk_bank = (sound && exp_valid) ? rec_bank : chk_bank_i;
