@@ -235,7 +235,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-45
      - The bank bit of a pixel flips in the array's sideband line after the head check and before the check point. The check point reports a sideband fault of the right bank, but the checksum lane, which takes its bank and pixel from the check point, adds the pixel's checksum into the other bank, which may hold a tile that is being drained, and that tile then fails its drain re-check.
      - minor
-     - None yet. The tile being drained fails its re-check and is retried, or the layer ends UNCORRECTABLE if it was already a retry, so no wrong byte is written. Taking the checksum lane's bank from the pass record where it is sound would confine the fault to its own tile.
+     - The checksum lane takes its bank from the pass record while the record is sound and from the travelling sideband otherwise, which is the bank to which the check point charges the fault. The flip then fails only the pixel's own tile, which gets a CHECKER verdict and is retried, and the tile in the other bank is not touched. The checksum lane's pixel index and flags still come from the check point, so a stuck pixel bit of the first accumulator lane still fails the drain re-check.
      - not covered yet: no test flips a bank bit between the head and the check point while the other bank drains
    * - DR-46
      - The drain bank select of the checksum word was kept apart from the data lanes' select only by a reset that the other lacked, and synthesis may legally merge two registers that hold the same value. A merged select would return another bank's consistent words.
