@@ -404,6 +404,84 @@ module mnt_tb_inject #(
     endcase
   endtask
 
+  // one bit of the second sequence copy's count of passes left, deposited while its tile is open
+  task automatic seq2_count_flip(int bit_index, output logic [15:0] old, output logic [15:0] now,
+                                 output bit ok);
+    logic [15:0] flipped;
+    ok  = 1'b0;
+    old = 16'(tb.dut.u_array.u_seq.left_count_q);
+    now = old;
+    if (tb.dut.u_array.u_seq.left_open_q !== 1'b1) return;
+    if (bit_index < 0 || bit_index >= PASS_W) return;
+    flipped = old ^ (16'h1 << bit_index);
+`ifndef VERILATOR
+    tb.dut.u_array.u_seq.left_count_q = flipped[PASS_W-1:0];
+`endif
+    now = 16'(tb.dut.u_array.u_seq.left_count_q);
+    ok  = now != old;
+  endtask
+
+  // The sideband line between the head check and the check point. A pixel in stage s has passed
+  // the head, which looks at stage ARR_OUT_LAT, and reaches the check point at stage
+  // ARR_OUT_LAT + N. The stage nearest the head that holds a valid pixel is taken.
+  int side_stage;
+  logic side_old;
+  logic side_now;
+  bit side_done;
+  event side_fire;
+
+  for (genvar s = ARR_OUT_LAT + 1; s <= ARR_OUT_LAT + N; s++) begin : g_side_mid
+    always @(side_fire)
+      if (side_stage == s) begin
+        side_old = tb.dut.u_array.g_side[s].bank_q;
+`ifndef VERILATOR
+        tb.dut.u_array.g_side[s].bank_q = !side_old;
+`endif
+        side_now  = tb.dut.u_array.g_side[s].bank_q;
+        side_done = 1'b1;
+      end
+  end
+
+  function automatic int side_mid_stage();
+    for (int s = ARR_OUT_LAT + 1; s <= ARR_OUT_LAT + N; s++)
+      if (tb.dut.u_array.side_valid[s] === 1'b1) return s;
+    return -1;
+  endfunction
+
+  // bank of the pixel that side_bank_mid_flip would flip now, or -1
+  function automatic int side_mid_bank();
+    int stage;
+    stage = side_mid_stage();
+    if (stage < 0) return -1;
+    return int'(tb.dut.u_array.side_bank[stage]);
+  endfunction
+
+  // called after a falling edge, so the pixel keeps the flipped bank up to the check point
+  task automatic side_bank_mid_flip(output bit ok);
+    ok = 1'b0;
+    side_stage = side_mid_stage();
+    if (side_stage < 0) return;
+    side_done = 1'b0;
+    side_old  = 1'b0;
+    side_now  = 1'b0;
+    ->side_fire;
+    fork
+      wait (side_done);
+      #1;
+    join_any
+    disable fork;
+    ok = side_done && side_now !== side_old;
+  endtask
+
+  // from the output stage's take of a drain job of this bank to its last read of the bank
+  function automatic bit acc_bank_draining(int bank);
+    return (tb.dut.u_out.u_walk.next_valid_q === 1'b1 &&
+            tb.dut.u_out.u_walk.next_bank_q === 1'(bank)) ||
+        (tb.dut.u_out.u_walk.act_valid_q === 1'b1 &&
+         tb.dut.u_out.u_walk.act_bank_q === 1'(bank)) ||
+        (tb.dut.u_out.u_walk.rd_en_q === 1'b1 && tb.dut.u_out.u_walk.rd_bank_q === 1'(bank));
+  endfunction
+
 
   // The weight loader's load state: commit position, landing pointers, request and command
   // registers. Every name of it is in this block.
