@@ -456,6 +456,14 @@ module mnt_tb_inject #(
     return int'(tb.dut.u_array.side_bank[stage]);
   endfunction
 
+  // tile pixel index of that pixel, or -1
+  function automatic int side_mid_pixel();
+    int stage;
+    stage = side_mid_stage();
+    if (stage < 0) return -1;
+    return int'(tb.dut.u_array.side_pixel[stage*PIX_W+:PIX_W]);
+  endfunction
+
   // called after a falling edge, so the pixel keeps the flipped bank up to the check point
   task automatic side_bank_mid_flip(output bit ok);
     ok = 1'b0;
@@ -480,6 +488,13 @@ module mnt_tb_inject #(
         (tb.dut.u_out.u_walk.act_valid_q === 1'b1 &&
          tb.dut.u_out.u_walk.act_bank_q === 1'(bank)) ||
         (tb.dut.u_out.u_walk.rd_en_q === 1'b1 && tb.dut.u_out.u_walk.rd_bank_q === 1'(bank));
+  endfunction
+
+  // next pixel that the output stage reads from this bank, or -1 while it walks no tile of it
+  function automatic int acc_drain_pixel(int bank);
+    if (tb.dut.u_out.u_walk.act_valid_q !== 1'b1 || tb.dut.u_out.u_walk.act_bank_q !== 1'(bank))
+      return -1;
+    return int'(tb.dut.u_out.u_walk.act_pixel_q);
   endfunction
 
 
