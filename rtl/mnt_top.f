@@ -9,6 +9,8 @@ rtl/cmd/mnt_cmd_csr.v
 rtl/cmd/mnt_cmd_desc.v
 rtl/cmd/mnt_cmd_errlog.v
 rtl/cmd/mnt_cmd_queue.v
+rtl/cmd/mnt_cmd_pq.v
+rtl/cmd/mnt_cmd_pq_par.v
 rtl/cmd/mnt_cmd_retry.v
 rtl/cmd/mnt_cmd_nest.v
 rtl/cmd/mnt_cmd_sched.v

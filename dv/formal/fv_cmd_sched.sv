@@ -604,14 +604,14 @@ module fv_cmd_sched (
   end
 
   // records of tiles in the banks, the drained tiles and the retries
-  wire [2:0] retry_dut_wr = dut.u_bank.u_retry.retry_wr_q;
-  wire [2:0] retry_dut_rd = dut.u_bank.u_retry.retry_rd_q;
-  wire retry_dut_head = dut.u_bank.u_retry.retry_head_q;
-  wire [4:0] retry_dut_cnt = 5'(dut.u_bank.u_retry.retry_stored_q) + 5'(retry_dut_head);
-  wire [68:0] retry_head_entry = dut.u_bank.u_retry.u_retry_ram.rdata_q;
-  wire [70:0] done_entry = dut.u_bank.u_retry.u_drain_ram.rdata_q;
+  wire [2:0] retry_dut_wr = dut.u_bank.u_retry.u_retry_queue.wr_q;
+  wire [2:0] retry_dut_rd = dut.u_bank.u_retry.u_retry_queue.rd_q;
+  wire retry_dut_head = dut.u_bank.u_retry.u_retry_queue.held_q;
+  wire [4:0] retry_dut_cnt = 5'(dut.u_bank.u_retry.u_retry_queue.level_q) + 5'(retry_dut_head);
+  wire [68:0] retry_head_entry = dut.u_bank.u_retry.u_retry_queue.u_ram.rdata_q;
+  wire [70:0] done_entry = dut.u_bank.u_retry.u_drain_queue.u_ram.rdata_q;
   wire [2:0] out_used = out_wr_q - out_done_q;
-  wire [70:0] read_word = dut.u_bank.u_retry.u_drain_ram.mem[fault_slot_q[0]];
+  wire [70:0] read_word = dut.u_bank.u_retry.u_drain_queue.u_ram.mem[fault_slot_q[0]];
 
   function automatic logic same_tile(input logic [67:0] entry, input logic [8:0] group, input logic [9:0] oy,
                                      input logic [9:0] ox, input logic [6:0] pixels);
@@ -637,17 +637,17 @@ module fv_cmd_sched (
   for (genvar slot = 0; slot < 8; slot++) begin : g_slot
     wire retry_live = 3'(slot - retry_rd_q) < 3'(retry_cnt_q) || retry_cnt_q >= 4'd8;
     wire out_live_slot = 3'(slot - out_done_q) < out_used;
-    wire [70:0] drain_word = dut.u_bank.u_retry.u_drain_ram.mem[slot];
+    wire [70:0] drain_word = dut.u_bank.u_retry.u_drain_queue.u_ram.mem[slot];
     always_comb begin
       if (!init_q && retry_live) begin
-        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_ram.mem[slot][67:0], retry_group_q[slot],
+        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_queue.u_ram.mem[slot][67:0], retry_group_q[slot],
                                               retry_oy_q[slot], retry_ox_q[slot], retry_pixels_q[slot]) &&
-                                    !(^dut.u_bank.u_retry.u_retry_ram.mem[slot]));
+                                    !(^dut.u_bank.u_retry.u_retry_queue.u_ram.mem[slot]));
       end
       if (!init_q && out_live_slot) begin
         helper_drain_entry: assert (same_tile(drain_word[67:0], out_group_q[slot], out_oy_q[slot], out_ox_q[slot],
                                               out_pixels_q[slot]) && drain_word[69] == out_retry_q[slot] &&
-                                    !(^dut.u_bank.u_retry.u_drain_ram.mem[slot]));
+                                    !(^dut.u_bank.u_retry.u_drain_queue.u_ram.mem[slot]));
       end
     end
   end
@@ -658,14 +658,14 @@ module fv_cmd_sched (
                                  job_oy == dut.u_bank.bank_oy_q[job_bank] && job_ox == dut.u_bank.bank_ox_q[job_bank] &&
                                  job_pixels == dut.u_bank.bank_pixels_q[job_bank] &&
                                  job_retry == dut.u_bank.bank_retry_q[job_bank]));
-      helper_drain_ptrs: assert (dut.u_bank.u_retry.drain_wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
-                                 dut.u_bank.u_retry.drain_rd_q == 3'(out_done_q - 3'(dut.u_bank.complete_s1)) &&
-                                 5'(dut.u_bank.u_retry.drain_level_q) == 5'(out_used) + 5'(drain_valid) +
+      helper_drain_ptrs: assert (dut.u_bank.u_retry.u_drain_queue.wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
+                                 dut.u_bank.u_retry.u_drain_queue.rd_q == 3'(out_done_q - 3'(dut.u_bank.complete_s1)) &&
+                                 5'(dut.u_bank.u_retry.u_drain_queue.level_q) == 5'(out_used) + 5'(drain_valid) +
                                  5'(dut.u_bank.complete_s1));
-      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q][67:0],
+      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_bank.u_retry.u_drain_queue.u_ram.mem[out_wr_q][67:0],
                                  tile_group_q[drain_bank], tile_oy_q[drain_bank], tile_ox_q[drain_bank],
                                  tile_pixels_q[drain_bank]) &&
-                                 dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
+                                 dut.u_bank.u_retry.u_drain_queue.u_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
       helper_complete: assert (dut.u_bank.complete_s1 == done_stage_q[0] && dut.u_bank.complete_s2 == done_stage_q[1] &&
                                dut.u_bank.complete_fault_s1 == (fault_q[0] && !abort_q) &&
                                dut.u_bank.complete_fault_s2 == (fault_q[1] && !abort_q) &&
@@ -686,19 +686,21 @@ module fv_cmd_sched (
                                  5'(retry_cnt_q) == retry_dut_cnt + 5'(retry_issue) &&
                                  3'(retry_rd_q + 3'(retry_issue)) == 3'(retry_dut_rd - 3'(retry_dut_head)));
       helper_retry_head: assert (!retry_dut_head || retry_head_entry ==
-                                 dut.u_bank.u_retry.u_retry_ram.mem[3'(retry_dut_rd - 3'd1)]);
+                                 dut.u_bank.u_retry.u_retry_queue.u_ram.mem[3'(retry_dut_rd - 3'd1)]);
       helper_retry_wait: assert (retry_wait_q == 0 || retry_dut_head || retry_issue);
 
       // the parity of the retry and drain records holds wherever they are read
       helper_record_checks: assert (
-          dut.u_bank.u_retry.retry_parity_q == {^dut.u_bank.u_retry.retry_stored_q, ^retry_dut_rd, ^retry_dut_wr} &&
-          dut.u_bank.u_retry.drain_parity_q == {^dut.u_bank.u_retry.drain_level_q,
-                                                ^dut.u_bank.u_retry.drain_rd_q, ^dut.u_bank.u_retry.drain_wr_q} &&
-          dut.u_bank.u_retry.retry_head_copy_q == retry_dut_head &&
-          dut.u_bank.u_retry.drain_read_q == dut.u_bank.complete_s2 &&
-          (!retry_dut_head || !(^dut.u_bank.u_retry.u_retry_ram.rdata_q)) &&
-          (!dut.u_bank.complete_s2 || !(^dut.u_bank.u_retry.u_drain_ram.rdata_q)) &&
-          (!drain_valid || !(^dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q])));
+          dut.u_bank.u_retry.u_retry_queue.u_par.parity_q ==
+              {^dut.u_bank.u_retry.u_retry_queue.level_q, ^retry_dut_rd, ^retry_dut_wr} &&
+          dut.u_bank.u_retry.u_drain_queue.u_par.parity_q ==
+              {^dut.u_bank.u_retry.u_drain_queue.level_q, ^dut.u_bank.u_retry.u_drain_queue.rd_q,
+               ^dut.u_bank.u_retry.u_drain_queue.wr_q} &&
+          dut.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q == retry_dut_head &&
+          dut.u_bank.u_retry.u_drain_queue.held_q == dut.u_bank.complete_s2 &&
+          (!retry_dut_head || !(^dut.u_bank.u_retry.u_retry_queue.u_ram.rdata_q)) &&
+          (!dut.u_bank.complete_s2 || !(^dut.u_bank.u_retry.u_drain_queue.u_ram.rdata_q)) &&
+          (!drain_valid || !(^dut.u_bank.u_retry.u_drain_queue.u_ram.mem[out_wr_q])));
       helper_retry_due: assert (retry_wait_q < 2 || retry_issue);
     end
   end

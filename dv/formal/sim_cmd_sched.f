@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/common/mnt_ram_1r1w.v
+rtl/cmd/mnt_cmd_pq_par.v
+rtl/cmd/mnt_cmd_pq.v
 rtl/cmd/mnt_cmd_retry.v
 rtl/cmd/mnt_cmd_nest.v
 rtl/cmd/mnt_cmd_sched.v

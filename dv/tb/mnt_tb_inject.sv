@@ -680,20 +680,20 @@ module mnt_tb_inject #(
 
   function automatic int retry_width(int field);
     case (field)
-      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q);
-      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
-      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q);
-      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[0]);
-      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_q);
-      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q);
-      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q);
-      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q);
-      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
-      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q);
-      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[0]);
-      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q);
+      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.wr_q);
+      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q);
+      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q);
+      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.parity_q);
+      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.mem[0]);
+      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q);
+      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q);
+      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.rdata_q);
+      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.wr_q);
+      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q);
+      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q);
+      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_par.parity_q);
+      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.mem[0]);
+      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.rdata_q);
       default: return 0;
     endcase
   endfunction
@@ -701,24 +701,24 @@ module mnt_tb_inject #(
   // stored retries, the head flag, drained tiles not yet reported and a drain record just read,
   // sampled in the middle of a cycle
   function automatic int retry_stored();
-    return int'(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
+    return int'(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q);
   endfunction
 
   function automatic bit retry_head();
-    return tb.dut.u_cmd.u_bank.u_retry.retry_head_q;
+    return tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q;
   endfunction
 
   function automatic int drain_level();
-    return int'(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
+    return int'(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q);
   endfunction
 
   function automatic bit drain_read();
-    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q;
+    return tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.held_q;
   endfunction
 
   // the drain record just read belongs to a failed drain re-check, and its retry is pushed now
   function automatic bit drain_fault_read();
-    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
+    return tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.held_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
   endfunction
 
   // one bit flip, deposited, of a retry or drain record field
@@ -731,26 +731,26 @@ module mnt_tb_inject #(
     now = '0;
     bits = 0;
     case (field)
-      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q)
-      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q)
-      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q)
-      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q)
+      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.wr_q)
+      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q)
+      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q)
+      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.parity_q)
       RETRY_SLOT: begin
-        slot = int'(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[slot])
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q);
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.mem[slot])
       end
-      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_q)
-      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q)
-      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q)
-      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q)
-      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q)
-      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_level_q)
-      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q)
+      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q)
+      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q)
+      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.rdata_q)
+      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.wr_q)
+      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q)
+      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q)
+      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_par.parity_q)
       DRAIN_SLOT: begin
-        slot = int'(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[slot])
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q);
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.mem[slot])
       end
-      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q)
+      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.rdata_q)
       default: ;
     endcase
   endtask

@@ -600,7 +600,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .log_push_pixel(log_push_pixel),
     .log_push_syndrome(log_push_syndrome),
     .retry_push(u_bank.retry_push),
-    .retry_stored(u_bank.u_retry.retry_stored_q),
+    .retry_stored(u_bank.u_retry.retry_stored),
     .retry_check(u_bank.retry_check),
     .bank_record_good(u_bank.record_good),
     .bank_retry(u_bank.bank_retry_q),
