@@ -3,8 +3,11 @@ rtl/common/mnt_ram_1r1w.v
 rtl/common/mnt_ram_sp.v
 rtl/common/mnt_rst_sync.v
 rtl/cmd/mnt_cmd.v
+rtl/cmd/mnt_cmd_accept.v
 rtl/cmd/mnt_cmd_bank.v
+rtl/cmd/mnt_cmd_bank_par.v
 rtl/cmd/mnt_cmd_bound.v
+rtl/cmd/mnt_cmd_cfg_par.v
 rtl/cmd/mnt_cmd_csr.v
 rtl/cmd/mnt_cmd_desc.v
 rtl/cmd/mnt_cmd_errlog.v
@@ -13,6 +16,7 @@ rtl/cmd/mnt_cmd_pq.v
 rtl/cmd/mnt_cmd_pq_par.v
 rtl/cmd/mnt_cmd_retry.v
 rtl/cmd/mnt_cmd_nest.v
+rtl/cmd/mnt_cmd_nest_par.v
 rtl/cmd/mnt_cmd_sched.v
 rtl/dma/mnt_dma.v
 rtl/dma/mnt_dma_rd.v

@@ -534,7 +534,7 @@ module fv_cmd_sched (
   always_comb begin
     if (!init_q) begin
       // own record checks never fire in a fault-free run
-      no_check_fault: assert (!dut.u_sched.check_fault_q && !dut.u_bank.check_seen_q);
+      no_check_fault: assert (!dut.u_sched.u_nest_par.check_fault_q && !dut.u_bank.check_seen_q);
 
       // a bound is passed exactly when its count is reached, never while verdicts come in time
       bound_tile: assert (dut.tile_pass == tile_expired_q);
@@ -593,7 +593,7 @@ module fv_cmd_sched (
       helper_start: assert (started_q || (owner_q[0] == FREE && owner_q[1] == FREE && !job_valid && !drain_valid &&
                             !job_valid_q && !drain_valid_q && !vrd_valid_q && !seen_q && feed_cnt_q == 0 &&
                             !dut.u_bank.drain_wait_q && !dut.u_bank.tmo_wait_q && !dut.u_bank.check_seen_q &&
-                            !dut.u_bank.complete_s1 && !dut.u_bank.complete_s2 && !dut.u_sched.check_fault_q &&
+                            !dut.u_bank.complete_s1 && !dut.u_bank.complete_s2 && !dut.u_sched.u_nest_par.check_fault_q &&
                             out_wr_q == 0 && out_free_q == 0 && out_done_q == 0 && fault_q == 0 &&
                             done_stage_q == 0 && retry_cnt_q == 0 && retry_wr_q == 0 && retry_rd_q == 0 &&
                             retry_wait_q == 0 && tile_armed_q == 0 && tile_expired_q == 0 && !stall_due_q &&
@@ -621,7 +621,7 @@ module fv_cmd_sched (
   for (genvar b = 0; b < 2; b++) begin : g_record
     always_comb begin
       if (!init_q) begin
-        helper_record_parity: assert (dut.u_bank.bank_state_q[b] == FREE || dut.u_bank.bank_record_parity_q[b] ==
+        helper_record_parity: assert (dut.u_bank.bank_state_q[b] == FREE || dut.u_bank.u_par.record_parity_q[b] ==
                                       ^{dut.u_bank.bank_retry_q[b], dut.u_bank.bank_noclean_q[b], dut.u_bank.bank_group_q[b],
                                       dut.u_bank.bank_tile_q[b], dut.u_bank.bank_index_q[b], dut.u_bank.bank_oy_q[b],
                                       dut.u_bank.bank_ox_q[b], dut.u_bank.bank_pixels_q[b]});
@@ -725,15 +725,15 @@ module fv_cmd_sched (
                              (settle_q < 2'd2 || (!done_stage_q[1] && (!log_owed_q || bound_age_q == 2'd1))));
       helper_older: assert (abort_q || dut.u_bound.tile_older_q == tile_older_q);
       helper_accept: assert (!(seen_q && !abort_q) || dut.u_bank.vrd_accept_s1);
-      helper_parity: assert (dut.u_bank.bank_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
-                             dut.u_bank.bank_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
+      helper_parity: assert (dut.u_bank.u_par.state_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
+                             dut.u_bank.u_par.state_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
       helper_check: assert (!dut.u_bank.tmo_wait_q || !dut.u_bank.tmo_check_q);
 
       helper_nest: assert (dut.u_sched.iss_group == dut.u_sched.copy_group && dut.u_sched.iss_tile == dut.u_sched.copy_tile &&
                            dut.u_sched.iss_index == dut.u_sched.copy_index && dut.u_sched.iss_oy == dut.u_sched.copy_oy &&
                            dut.u_sched.iss_ox == dut.u_sched.copy_ox);
-      helper_written: assert (dut.u_sched.ctx_written_q[0] == dut.u_sched.ctx_written_copy_q[0] &&
-                              dut.u_sched.ctx_written_q[1] == dut.u_sched.ctx_written_copy_q[1]);
+      helper_written: assert (dut.u_sched.ctx_written_q[0] == dut.u_sched.u_nest_par.written_copy_q[0] &&
+                              dut.u_sched.ctx_written_q[1] == dut.u_sched.u_nest_par.written_copy_q[1]);
     end
   end
   // every tile of a k-group is unissued, held in a record or written, and a k-group with a

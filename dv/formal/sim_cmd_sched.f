@@ -4,7 +4,10 @@ rtl/cmd/mnt_cmd_pq_par.v
 rtl/cmd/mnt_cmd_pq.v
 rtl/cmd/mnt_cmd_retry.v
 rtl/cmd/mnt_cmd_nest.v
+rtl/cmd/mnt_cmd_nest_par.v
 rtl/cmd/mnt_cmd_sched.v
+rtl/cmd/mnt_cmd_accept.v
+rtl/cmd/mnt_cmd_bank_par.v
 rtl/cmd/mnt_cmd_bank.v
 rtl/cmd/mnt_cmd_bound.v
 dv/formal/fv_cmd_sched_units.sv

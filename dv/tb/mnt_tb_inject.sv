@@ -790,7 +790,7 @@ module mnt_tb_inject #(
       26: return $bits(tb.dut.u_cmd.u_desc.last_pixels_o);
       27: return $bits(tb.dut.u_cmd.u_desc.step_rows_o);
       28: return $bits(tb.dut.u_cmd.u_desc.step_cols_o);
-      29: return $bits(tb.dut.u_cmd.u_desc.cfg_parity_q);
+      29: return $bits(tb.dut.u_cmd.u_desc.u_par.parity_q);
       30: return $bits(tb.dut.u_cmd.u_desc.layer_id_q);
       default: return 0;
     endcase
@@ -798,7 +798,7 @@ module mnt_tb_inject #(
 
   // the layer's configuration is live from its start pulse to its end
   function automatic bit cfg_live();
-    return tb.dut.u_cmd.u_desc.cfg_live_q;
+    return tb.dut.u_cmd.u_desc.u_par.live_q;
   endfunction
 
   // one bit flip, deposited, of a configuration field
@@ -839,7 +839,7 @@ module mnt_tb_inject #(
       26: `MNT_FLIP(tb.dut.u_cmd.u_desc.last_pixels_o)
       27: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_rows_o)
       28: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_cols_o)
-      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.cfg_parity_q)
+      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.u_par.parity_q)
       30: `MNT_FLIP(tb.dut.u_cmd.u_desc.layer_id_q)
       default: ;
     endcase

@@ -146,7 +146,6 @@ module mnt_cmd_bank (
 
   // bank table
   reg [1:0] bank_state_q[0:BANKS-1];
-  reg [BANKS-1:0] bank_parity_q;
   reg [KG_W-1:0] bank_group_q[0:BANKS-1];
   reg [TILE_LOW_W-1:0] bank_tile_q[0:BANKS-1];
   reg [LAYER_TILE_W-1:0] bank_index_q[0:BANKS-1];
@@ -154,7 +153,6 @@ module mnt_cmd_bank (
   reg [DIM_W-1:0] bank_ox_q[0:BANKS-1];
   reg [PIX_CNT_W-1:0] bank_pixels_q[0:BANKS-1];
   reg [BANKS-1:0] bank_retry_q;
-  reg [BANKS-1:0] bank_record_parity_q;
   reg [BANKS-1:0] bank_noclean_q;
   reg last_issue_q;
 
@@ -216,6 +214,7 @@ module mnt_cmd_bank (
 
   // the whole tile record of each bank, flags included, against the parity kept with it
   wire [DRAIN_W-1:0] bank_record[0:BANKS-1];
+  wire [BANKS*DRAIN_W-1:0] bank_records;
   wire [BANKS-1:0] record_good;
   genvar b;
   generate
@@ -230,7 +229,7 @@ module mnt_cmd_bank (
         bank_ox_q[b],
         bank_pixels_q[b]
       };
-      assign record_good[b] = bank_record_parity_q[b] == ^bank_record[b];
+      assign bank_records[b*DRAIN_W+:DRAIN_W] = bank_record[b];
     end
   endgenerate
 
@@ -261,8 +260,6 @@ module mnt_cmd_bank (
 
   // a passed bound names its own bank, the stall bound the oldest tile still being fed
   wire [BANKS-1:0] state_good;
-  assign state_good[0] = bank_parity_q[0] == ^bank_state_q[0];
-  assign state_good[1] = bank_parity_q[1] == ^bank_state_q[1];
   wire [BANKS-1:0] feeding;
   assign feeding[0] = state_good[0] && (bank_state_q[0] == BANK_FEED);
   assign feeding[1] = state_good[1] && (bank_state_q[1] == BANK_FEED);
@@ -279,12 +276,15 @@ module mnt_cmd_bank (
   assign bank_free_o[1] = state_good[1] && (bank_state_q[1] == BANK_FREE);
   assign bank_feed_o = feeding;
 
-  // a verdict is taken for its bank only when that tile has been fed completely, is still being
-  // fed in the table and is the older of the fed tiles, because only that tile can be decided
-  wire vrd_bank = acc_cmd_vrd_bank_i;
-  wire vrd_accept = tile_armed_i[vrd_bank] && feeding[vrd_bank] &&
-      (!tile_armed_i[!vrd_bank] || (tile_older_i == vrd_bank));
+  wire vrd_accept;
 
+  mnt_cmd_accept u_accept (
+      .bank_i      (acc_cmd_vrd_bank_i),
+      .armed_i     (tile_armed_i),
+      .feeding_i   (feeding),
+      .older_i     (tile_older_i),
+      .accept_o    (vrd_accept)
+  );
 
   // a verdict waits while a drain fault is about to be acted on, never under abort
   assign cmd_acc_vrd_ready_o = abort_i || !complete_fault_s1;
@@ -368,45 +368,78 @@ module mnt_cmd_bank (
   end
 
   // bank owners, every event below needs a different current owner
+  reg [BANKS-1:0] state_write;
+  reg [2*BANKS-1:0] state_next;
+  reg [2*BANKS-1:0] state_now;
+
+  always @(*) begin
+    for (i = 0; i < BANKS; i = i + 1) begin
+      state_write[i] = 1'b0;
+      state_next[2*i+:2] = bank_state_q[i];
+      state_now[2*i+:2] = bank_state_q[i];
+      if (issue_i && (issue_bank_i == i[0])) begin
+        state_write[i] = 1'b1;
+        state_next[2*i+:2] = BANK_FEED;
+      end
+      if (vrd_act && (vrd_bank_s1 == i[0])) begin
+        state_write[i] = 1'b1;
+        state_next[2*i+:2] = vrd_keep ? BANK_DRAIN : BANK_FREE;
+      end
+      if (drain_take && (cmd_out_drain_bank_o == i[0])) begin
+        state_write[i] = 1'b1;
+        state_next[2*i+:2] = BANK_OUT;
+      end
+      if (out_cmd_bank_free_i && (out_cmd_bank_free_bank_i == i[0])) begin
+        state_write[i] = 1'b1;
+        state_next[2*i+:2] = BANK_FREE;
+      end
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_parity_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_state_q[i] <= BANK_FREE;
       end
     end else if (clear) begin
-      bank_parity_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_state_q[i] <= BANK_FREE;
       end
     end else begin
       for (i = 0; i < BANKS; i = i + 1) begin
-        if (issue_i && (issue_bank_i == i[0])) begin
-          bank_state_q[i]  <= BANK_FEED;
-          bank_parity_q[i] <= ^BANK_FEED;
-        end
-        if (vrd_act && (vrd_bank_s1 == i[0])) begin
-          bank_state_q[i]  <= vrd_keep ? BANK_DRAIN : BANK_FREE;
-          bank_parity_q[i] <= vrd_keep ? ^BANK_DRAIN : ^BANK_FREE;
-        end
-        if (drain_take && (cmd_out_drain_bank_o == i[0])) begin
-          bank_state_q[i]  <= BANK_OUT;
-          bank_parity_q[i] <= ^BANK_OUT;
-        end
-        if (out_cmd_bank_free_i && (out_cmd_bank_free_bank_i == i[0])) begin
-          bank_state_q[i]  <= BANK_FREE;
-          bank_parity_q[i] <= ^BANK_FREE;
-        end
+        bank_state_q[i] <= state_next[2*i+:2];
       end
     end
   end
+
+  // parity of the bank states and of the tile records
+  mnt_cmd_bank_par #(
+      .N(N)
+  ) u_par (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .state_write_i (state_write),
+      .state_next_i  (state_next),
+      .state_i       (state_now),
+      .issue_i       (issue_i),
+      .issue_bank_i  (issue_bank_i),
+      .issue_retry_i (issue_retry_i),
+      .issue_entry_i (issue_entry_i),
+      .keep_i        (vrd_keep),
+      .keep_bank_i   (vrd_bank_s1),
+      .keep_noclean_i(vrd_noclean),
+      .noclean_i     (bank_noclean_q),
+      .record_i      (bank_records),
+      .state_good_o  (state_good),
+      .record_good_o (record_good)
+  );
 
   // tile record of each bank, a retry copies it into the bank it gets
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_retry_q <= {BANKS{1'b0}};
       bank_noclean_q <= {BANKS{1'b0}};
-      bank_record_parity_q <= {BANKS{1'b0}};
       last_issue_q <= 1'b0;
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_group_q[i]  <= {KG_W{1'b0}};
@@ -418,23 +451,18 @@ module mnt_cmd_bank (
       end
     end else begin
       if (issue_i) begin
-        bank_group_q[issue_bank_i]         <= issue_group;
-        bank_tile_q[issue_bank_i]          <= issue_tile;
-        bank_index_q[issue_bank_i]         <= issue_index;
-        bank_oy_q[issue_bank_i]            <= issue_oy;
-        bank_ox_q[issue_bank_i]            <= issue_ox;
-        bank_pixels_q[issue_bank_i]        <= issue_pixels;
-        bank_retry_q[issue_bank_i]         <= issue_retry_i;
-        bank_noclean_q[issue_bank_i]       <= 1'b0;
-        bank_record_parity_q[issue_bank_i] <= issue_retry_i ^ (^issue_entry_i);
-        last_issue_q                       <= issue_bank_i;
+        bank_group_q[issue_bank_i]   <= issue_group;
+        bank_tile_q[issue_bank_i]    <= issue_tile;
+        bank_index_q[issue_bank_i]   <= issue_index;
+        bank_oy_q[issue_bank_i]      <= issue_oy;
+        bank_ox_q[issue_bank_i]      <= issue_ox;
+        bank_pixels_q[issue_bank_i]  <= issue_pixels;
+        bank_retry_q[issue_bank_i]   <= issue_retry_i;
+        bank_noclean_q[issue_bank_i] <= 1'b0;
+        last_issue_q                 <= issue_bank_i;
       end
-
-      // the stored parity follows the change of the flag and is never taken from the record
       if (vrd_keep) begin
         bank_noclean_q[vrd_bank_s1] <= vrd_noclean;
-        bank_record_parity_q[vrd_bank_s1] <= bank_record_parity_q[vrd_bank_s1] ^
-            bank_noclean_q[vrd_bank_s1] ^ vrd_noclean;
       end
     end
   end

@@ -421,76 +421,57 @@ module mnt_cmd_desc (
   end
 
   // configuration parity, one bit per group, written with the fields
-  localparam integer CFG_GROUPS = 13;
+  wire layer_id_good;
 
-  wire [CFG_GROUPS-1:0] cfg_parity_next = {
-    ^f_layer,
-    ^{f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw},
-    ^{f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]},
-    ^{f_h_in, f_w_in, f_h_out, f_w_out},
-    ^{slot_split, tiles_last, last_pixels_s2, div_quo_q, div_rem_q},
-    ^word_q[DW_IN_BASE],
-    ^word_q[DW_IN_PLANE],
-    ^word_q[DW_IN_ROW],
-    ^word_q[DW_WGT_BASE],
-    ^word_q[DW_PARAM_BASE],
-    ^word_q[DW_OUT_BASE],
-    ^word_q[DW_OUT_PLANE],
-    ^word_q[DW_OUT_ROW]
-  };
+  mnt_cmd_cfg_par #(
+      .N(N)
+  ) u_par (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .go_i        (go),
+      .end_i       (end_i),
+      .layer_next_i(f_layer),
+      .mode_next_i ({f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw}),
+      .chan_next_i ({f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]}),
+      .size_next_i ({f_h_in, f_w_in, f_h_out, f_w_out}),
+      .loop_next_i ({slot_split, tiles_last, last_pixels_s2, div_quo_q, div_rem_q}),
+      .addr_next_i ({
+        word_q[DW_IN_BASE],
+        word_q[DW_IN_PLANE],
+        word_q[DW_IN_ROW],
+        word_q[DW_WGT_BASE],
+        word_q[DW_PARAM_BASE],
+        word_q[DW_OUT_BASE],
+        word_q[DW_OUT_PLANE],
+        word_q[DW_OUT_ROW]
+      }),
+      .layer_i     (layer_id_q),
+      .mode_i      ({
+        cmd_cfg_layer_o,
+        cmd_cfg_r_o,
+        cmd_cfg_stride2_o,
+        cmd_cfg_pad_top_o,
+        cmd_cfg_pad_left_o,
+        cmd_cfg_relu_o,
+        cmd_cfg_raw_o
+      }),
+      .chan_i      ({cmd_cfg_c_o, cmd_cfg_k_o, cmd_cfg_cg_o, cmd_cfg_kg_o, cmd_cfg_passes_o}),
+      .size_i      ({cmd_cfg_h_in_o, cmd_cfg_w_in_o, cmd_cfg_h_out_o, cmd_cfg_w_out_o}),
+      .loop_i      ({slot_split_o, tiles_last_o, last_pixels_o, step_rows_o, step_cols_o}),
+      .addr_i      ({
+        cmd_cfg_in_base_o,
+        cmd_cfg_in_plane_o,
+        cmd_cfg_in_row_o,
+        cmd_cfg_wgt_base_o,
+        cmd_cfg_param_base_o,
+        cmd_cfg_out_base_o,
+        cmd_cfg_out_plane_o,
+        cmd_cfg_out_row_o
+      }),
+      .layer_good_o(layer_id_good),
+      .fault_o     (cfg_fault_o)
+  );
 
-  wire [CFG_GROUPS-1:0] cfg_parity_now = {
-    ^layer_id_q,
-    ^{
-      cmd_cfg_layer_o,
-      cmd_cfg_r_o,
-      cmd_cfg_stride2_o,
-      cmd_cfg_pad_top_o,
-      cmd_cfg_pad_left_o,
-      cmd_cfg_relu_o,
-      cmd_cfg_raw_o
-    },
-    ^{cmd_cfg_c_o, cmd_cfg_k_o, cmd_cfg_cg_o, cmd_cfg_kg_o, cmd_cfg_passes_o},
-    ^{cmd_cfg_h_in_o, cmd_cfg_w_in_o, cmd_cfg_h_out_o, cmd_cfg_w_out_o},
-    ^{slot_split_o, tiles_last_o, last_pixels_o, step_rows_o, step_cols_o},
-    ^cmd_cfg_in_base_o,
-    ^cmd_cfg_in_plane_o,
-    ^cmd_cfg_in_row_o,
-    ^cmd_cfg_wgt_base_o,
-    ^cmd_cfg_param_base_o,
-    ^cmd_cfg_out_base_o,
-    ^cmd_cfg_out_plane_o,
-    ^cmd_cfg_out_row_o
-  };
-
-  reg [CFG_GROUPS-1:0] cfg_parity_q;
-  reg cfg_live_q;
-  reg cfg_fault_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_parity_q <= {CFG_GROUPS{1'b0}};
-    end else if (go) begin
-      cfg_parity_q <= cfg_parity_next;
-    end
-  end
-
-  // checked in every cycle from the start pulse to the end of the layer
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_live_q  <= 1'b0;
-      cfg_fault_q <= 1'b0;
-    end else begin
-      if (end_i) begin
-        cfg_live_q <= 1'b0;
-      end else if (go) begin
-        cfg_live_q <= 1'b1;
-      end
-      cfg_fault_q <= cfg_live_q && !end_i && (cfg_parity_now != cfg_parity_q);
-    end
-  end
-
-  assign cfg_fault_o = cfg_fault_q;
   assign cmd_dma_rd_valid_o = req_valid_q;
   assign cmd_dma_rd_addr_o = {addr_q, 6'b0};
   assign cmd_dma_rd_len_o = DESC_LEN;
@@ -498,8 +479,6 @@ module mnt_cmd_desc (
   assign reject_o = check_done && !abort_i && !desc_ok;
   // a layer number that fails its parity during the layer is taken from the configuration copy,
   // so the entry of the record check still names the layer
-  wire layer_id_good = !cfg_live_q || ((^layer_id_q) == cfg_parity_q[CFG_GROUPS-1]);
-
   assign layer_id_o = layer_id_good ? layer_id_q : cmd_cfg_layer_o;
 
 endmodule

@@ -141,7 +141,6 @@ module mnt_cmd_sched (
   reg [BANKS-1:0] ctx_param_q;
   reg [KG_W-1:0] ctx_group_q[0:BANKS-1];
   reg [TILE_IDX_W-1:0] ctx_written_q[0:BANKS-1];
-  reg [TILE_IDX_W-1:0] ctx_written_copy_q[0:BANKS-1];
 
   // load sequence
   reg [KG_W-1:0] alloc_group_q;
@@ -163,7 +162,6 @@ module mnt_cmd_sched (
   wire [LAYER_TILE_W-1:0] copy_index;
   wire [DIM_W-1:0] copy_oy;
   wire [DIM_W-1:0] copy_ox;
-  reg check_fault_q;
 
   // head of the pending retries, tile and index only go on to the bank record
   wire [KG_W-1:0] retry_group;
@@ -231,7 +229,6 @@ module mnt_cmd_sched (
       for (i = 0; i < BANKS; i = i + 1) begin
         ctx_group_q[i] <= {KG_W{1'b0}};
         ctx_written_q[i] <= {TILE_IDX_W{1'b0}};
-        ctx_written_copy_q[i] <= {TILE_IDX_W{1'b0}};
       end
       alloc_group_q <= {KG_W{1'b0}};
       wgt_group_q <= {KG_W{1'b0}};
@@ -244,7 +241,6 @@ module mnt_cmd_sched (
       ctx_used_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         ctx_written_q[i] <= {TILE_IDX_W{1'b0}};
-        ctx_written_copy_q[i] <= {TILE_IDX_W{1'b0}};
       end
       alloc_group_q <= {KG_W{1'b0}};
       wgt_group_q <= {KG_W{1'b0}};
@@ -260,7 +256,6 @@ module mnt_cmd_sched (
         ctx_param_q[alloc_ctx] <= cfg_raw_i;
         ctx_group_q[alloc_ctx] <= alloc_group_q;
         ctx_written_q[alloc_ctx] <= {TILE_IDX_W{1'b0}};
-        ctx_written_copy_q[alloc_ctx] <= {TILE_IDX_W{1'b0}};
         alloc_group_q <= alloc_group_q + 1'b1;
       end
       if (wgt_go) begin
@@ -288,7 +283,6 @@ module mnt_cmd_sched (
           done_q <= released_next == cfg_kg_i;
         end else begin
           ctx_written_q[written_ctx] <= ctx_written_q[written_ctx] + 1'b1;
-          ctx_written_copy_q[written_ctx] <= ctx_written_copy_q[written_ctx] + 1'b1;
         end
       end
     end
@@ -360,18 +354,30 @@ module mnt_cmd_sched (
       .ox_o        (copy_ox)
   );
 
-  wire nest_differ = (iss_group != copy_group) || (iss_tile != copy_tile) ||
-      (iss_index != copy_index) || (iss_oy != copy_oy) || (iss_ox != copy_ox);
-  wire written_differ = (ctx_written_q[0] != ctx_written_copy_q[0]) ||
-      (ctx_written_q[1] != ctx_written_copy_q[1]);
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_fault_q <= 1'b0;
-    end else begin
-      check_fault_q <= run_q && !clear && (nest_differ || written_differ);
-    end
-  end
+  mnt_cmd_nest_par #(
+      .N(N)
+  ) u_nest_par (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .run_i        (run_q),
+      .alloc_i      (alloc_go),
+      .alloc_ctx_i  (alloc_ctx),
+      .count_i      (out_cmd_written_i && !release_go),
+      .count_ctx_i  (written_ctx),
+      .written_i    ({ctx_written_q[1], ctx_written_q[0]}),
+      .group_i      (iss_group),
+      .tile_i       (iss_tile),
+      .index_i      (iss_index),
+      .oy_i         (iss_oy),
+      .ox_i         (iss_ox),
+      .copy_group_i (copy_group),
+      .copy_tile_i  (copy_tile),
+      .copy_index_i (copy_index),
+      .copy_oy_i    (copy_oy),
+      .copy_ox_i    (copy_ox),
+      .check_fault_o(check_fault_o)
+  );
 
   // tile job to the feeder
   always @(posedge clk_i or negedge rst_ni) begin
@@ -425,6 +431,5 @@ module mnt_cmd_sched (
   assign issue_retry_o = retry_go;
   assign issue_entry_o = retry_go ? retry_entry_i : new_entry;
   assign done_o = done_q && all_issued;
-  assign check_fault_o = check_fault_q;
 
 endmodule
