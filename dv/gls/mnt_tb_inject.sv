@@ -284,4 +284,10 @@ module mnt_tb_inject #(
     len  = '0;
   endtask
 
+  task automatic cfg_live_flip(output logic old, output logic now);
+    $error("gate level: no layer configuration to flip");
+    old = 1'b0;
+    now = 1'b0;
+  endtask
+
 endmodule

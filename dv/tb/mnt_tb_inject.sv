@@ -798,7 +798,7 @@ module mnt_tb_inject #(
 
   // the layer's configuration is live from its start pulse to its end
   function automatic bit cfg_live();
-    return tb.dut.u_cmd.u_desc.u_par.live_q;
+    return |tb.dut.u_cmd.u_desc.u_par.live_q;
   endfunction
 
   // one bit flip, deposited, of a configuration field
@@ -916,6 +916,17 @@ module mnt_tb_inject #(
       if (valid === 1'b1 && ready === 1'b1 && !held) break;
       held = valid && !ready;
     end
+  endtask
+
+  // the first copy of the configuration check's enable, deposited; Verilator refuses the write,
+  // so there the task flips nothing and returns old equal to now
+  task automatic cfg_live_flip(output logic old, output logic now);
+    old = tb.dut.u_cmd.u_desc.u_par.live_q[0];
+    now = old;
+`ifndef VERILATOR
+    now = !old;
+    tb.dut.u_cmd.u_desc.u_par.live_q[0] = now;
+`endif
   endtask
 
   `undef MNT_FLIP

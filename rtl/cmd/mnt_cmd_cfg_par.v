@@ -1,8 +1,10 @@
 module mnt_cmd_cfg_par (
     clk_i,
     rst_ni,
+    start_i,
     go_i,
     end_i,
+    hold_i,
     layer_next_i,
     mode_next_i,
     chan_next_i,
@@ -37,8 +39,10 @@ module mnt_cmd_cfg_par (
 
   input wire clk_i;
   input wire rst_ni;
+  input wire start_i;
   input wire go_i;
   input wire end_i;
+  input wire hold_i;
 
   input wire [DCFG_LAYER_W-1:0] layer_next_i;
   input wire [MODE_W-1:0] mode_next_i;
@@ -88,25 +92,33 @@ module mnt_cmd_cfg_par (
     end
   end
 
-  // checked in every cycle from the start pulse to the end of the layer
-  reg live_q;
+  // The check is live from the start pulse to the end of the layer. Its enable is kept twice and
+  // either copy keeps the check on, so one upset cannot switch it off. Copies that differ while
+  // the layer runs are reported like a failed field. Both are cleared when the next descriptor
+  // is fetched, so a copy set by an upset between layers checks nothing that is being rewritten.
+  reg [1:0] live_q;
   reg fault_q;
+
+  wire live = |live_q;
+  wire split = live_q[0] != live_q[1];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q  <= 1'b0;
+      live_q  <= 2'b00;
       fault_q <= 1'b0;
     end else begin
       if (end_i) begin
-        live_q <= 1'b0;
+        live_q <= 2'b00;
       end else if (go_i) begin
-        live_q <= 1'b1;
+        live_q <= 2'b11;
+      end else if (start_i) begin
+        live_q <= 2'b00;
       end
-      fault_q <= live_q && !end_i && (parity_now != parity_q);
+      fault_q <= live && !end_i && ((parity_now != parity_q) || (split && hold_i));
     end
   end
 
-  assign layer_good_o = !live_q || (parity_now[GROUPS-1] == parity_q[GROUPS-1]);
+  assign layer_good_o = !live || (parity_now[GROUPS-1] == parity_q[GROUPS-1]);
   assign fault_o = fault_q;
 
 endmodule

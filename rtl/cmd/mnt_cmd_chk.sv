@@ -80,6 +80,7 @@ module mnt_cmd_chk #(
     input logic [ 1:0] bank_record_good,
     input logic [ 1:0] bank_retry,
     input logic        cfg_fault,
+    input logic [ 1:0] cfg_live,
     input logic        log_pop,
     input logic        layer_end,
     input logic        reject
@@ -471,6 +472,10 @@ module mnt_cmd_chk #(
       bank_record_good[1] && bank_retry[1] == bank_second[1]);
   a_cfg_parity_good :
   assert property (running_q |-> !cfg_fault);
+  a_cfg_live_pair :
+  assert property (cfg_live[0] == cfg_live[1]);
+  a_cfg_live_on :
+  assert property (running_q |-> cfg_live == 2'b11);
 
   // fault output
   a_fault_sticky :
@@ -605,6 +610,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .bank_record_good(u_bank.record_good),
     .bank_retry(u_bank.bank_retry_q),
     .cfg_fault(cfg_fault),
+    .cfg_live(u_desc.u_par.live_q),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)

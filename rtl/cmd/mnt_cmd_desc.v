@@ -428,8 +428,10 @@ module mnt_cmd_desc (
   ) u_par (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .start_i     (start_i),
       .go_i        (go),
       .end_i       (end_i),
+      .hold_i      (state_q == ST_HOLD),
       .layer_next_i(f_layer),
       .mode_next_i ({f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw}),
       .chan_next_i ({f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]}),
