@@ -28,6 +28,8 @@ module fv_cmd_sched (
     input logic [5:0] fault_pixel_i,
     input logic fed_i,
     input logic fed_bank_i,
+    input logic end_i,
+    input logic end_bank_i,
     input logic pass_start_i,
     input logic bus_busy_i
 );
@@ -125,6 +127,8 @@ module fv_cmd_sched (
       .cmd_act_job_retry_o     (job_retry),
       .act_cmd_tile_fed_i      (fed_i),
       .act_cmd_tile_fed_bank_i (fed_bank_i),
+      .arr_acc_end_valid_i     (end_i),
+      .arr_acc_end_bank_i      (end_bank_i),
       .pass_start_i            (pass_start_i),
       .bus_busy_i              (bus_busy_i),
       .acc_cmd_vrd_valid_i     (vrd_valid_i),
@@ -456,7 +460,8 @@ module fv_cmd_sched (
   // reference of the progress bounds: the age of each fed tile without a verdict, and the
   // length of the current stretch without a pass start, a verdict or bus activity
   logic [1:0] tile_armed_q;
-  logic tile_older_q;
+  logic [1:0] tile_end_armed_q;
+  logic newest_q;
   logic [3:0] tile_age_q[2];
   logic [1:0] tile_expired_q;
   logic [3:0] stall_run_q;
@@ -469,26 +474,33 @@ module fv_cmd_sched (
   logic [1:0] bound_age_q;
   logic [1:0] settle_q;
 
-  // a tile pulse counts, and a bound is kept, only for a bank that holds a tile being fed
+  // A report or a tile end counts, and a bound is kept, only for a bank that holds a tile being
+  // fed without a verdict. Jobs are issued in order, so the newest job's bank holds the newer
+  // tile, and neither pulse arms it while the older tile is open and unarmed. The tile end arms
+  // only a bound that the report has not armed.
+  wire newest = job_new ? job_bank : newest_q;
   wire [1:0] bank_held;
+  wire [1:0] tile_open;
+  wire [1:0] tile_waits;
   wire [1:0] fed_held;
+  wire [1:0] end_held;
   for (genvar b = 0; b < 2; b++) begin : g_held
     assign bank_held[b] = owner_q[b] == FEED || (job_new && job_bank == b);
-    assign fed_held[b] = fed_i && fed_bank_i == b && bank_held[b];
+    assign tile_open[b] = bank_held[b] && !(vrd_take && vrd_bank == b) &&
+        !(seen_q && seen_bank_q == b && !abort_q);
+    assign tile_waits[b] = tile_open[b] && !tile_armed_q[b];
   end
-
-  // a tile that stays armed through this cycle
-  wire [1:0] tile_stays;
-  for (genvar b = 0; b < 2; b++) begin : g_stays
-    assign tile_stays[b] = !layer_start && !abort_i && tile_armed_q[b] && bank_held[b] &&
-        !(vrd_take && vrd_bank == b) &&
-        tile_age_q[b] != 4'(TILE_LIMIT);
+  for (genvar b = 0; b < 2; b++) begin : g_arm
+    wire first = !(tile_waits[1-b] && newest == b);
+    assign fed_held[b] = fed_i && fed_bank_i == b && tile_open[b] && first;
+    assign end_held[b] = end_i && end_bank_i == b && tile_waits[b] && first;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tile_armed_q <= '0;
-      tile_older_q <= 1'b0;
+      tile_end_armed_q <= '0;
+      newest_q <= 1'b0;
       tile_expired_q <= '0;
       tile_age_q[0] <= '0;
       tile_age_q[1] <= '0;
@@ -503,8 +515,9 @@ module fv_cmd_sched (
             tile_age_q[b] == 4'(TILE_LIMIT) && !(vrd_take && vrd_bank == b);
         if (layer_start || abort_i) begin
           tile_armed_q[b] <= 1'b0;
-        end else if (fed_held[b]) begin
+        end else if (fed_held[b] || end_held[b]) begin
           tile_armed_q[b] <= 1'b1;
+          tile_end_armed_q[b] <= !fed_held[b];
           tile_age_q[b] <= 4'd1;
         end else if ((vrd_take && vrd_bank == b) || !bank_held[b] || tile_age_q[b] == 4'(TILE_LIMIT)) begin
           tile_armed_q[b] <= 1'b0;
@@ -512,7 +525,7 @@ module fv_cmd_sched (
           tile_age_q[b] <= tile_age_q[b] + 1'b1;
         end
       end
-      if ((|fed_held) && !tile_stays[!fed_bank_i]) tile_older_q <= fed_bank_i;
+      newest_q <= newest;
       stall_run_q <= (stall_run >= 4'(STALL_LIMIT)) ? 4'd0 : stall_run;
       stall_due_q <= stall_run == 4'(STALL_LIMIT);
       if (bound_passed) log_owed_q <= 1'b1;
@@ -524,10 +537,11 @@ module fv_cmd_sched (
     end
   end
 
-  // a verdict comes only for a tile that has been fed completely and is the older one fed
+  // a verdict comes only for a tile whose end has been reported, and it is always the verdict of
+  // the oldest job, so no order of the bounds is taken from the unit
   always_comb begin
     if (vrd_valid_i && !abort_i) begin
-      assume (tile_armed_q[vrd_bank] && (!tile_armed_q[!vrd_bank] || tile_older_q == vrd_bank));
+      assume (tile_armed_q[vrd_bank]);
     end
   end
 
@@ -723,7 +737,13 @@ module fv_cmd_sched (
       helper_log_age: assert (!log_owed_q || bound_age_q != 0);
       helper_settle: assert ((settle_q == 0 || (!seen_q && !done_stage_q[0])) &&
                              (settle_q < 2'd2 || (!done_stage_q[1] && (!log_owed_q || bound_age_q == 2'd1))));
-      helper_older: assert (abort_q || dut.u_bound.tile_older_q == tile_older_q);
+      helper_last_issue: assert (dut.u_bank.last_issue_q == newest &&
+                                 (!(job_valid && !job_new) || newest_q == job_bank) &&
+                                 (!(feed_cnt_q == 2'd1 && (!job_valid || job_new)) || newest_q == feed_bank_q[0]) &&
+                                 (!(feed_cnt_q == 2'd2 && (!job_valid || job_new)) || newest_q == feed_bank_q[1]));
+      helper_seen_disarmed: assert (!seen_q || !tile_armed_q[seen_bank_q]);
+      helper_taken: assert (dut.u_bound.tile_taken_q[0] == (seen_q && !seen_bank_q && !abort_q) &&
+                            dut.u_bound.tile_taken_q[1] == (seen_q && seen_bank_q && !abort_q));
       helper_accept: assert (!(seen_q && !abort_q) || dut.u_bank.vrd_accept_s1);
       helper_parity: assert (dut.u_bank.u_par.state_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
                              dut.u_bank.u_par.state_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
@@ -825,6 +845,7 @@ module fv_cmd_sched (
       reach_fault_uncorrectable: cover (fault_uncorr);
       reach_tile_bound: cover (bound_passed && (|dut.tile_pass));
       reach_stall_bound: cover (bound_passed && dut.stall_pass);
+      reach_end_armed: cover (vrd_take && !abort_i && tile_end_armed_q[vrd_bank]);
     end
   end
 

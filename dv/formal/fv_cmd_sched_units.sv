@@ -37,6 +37,8 @@ module fv_cmd_sched_units #(
     output logic                   cmd_act_job_retry_o,
     input  logic                   act_cmd_tile_fed_i,
     input  logic                   act_cmd_tile_fed_bank_i,
+    input  logic                   arr_acc_end_valid_i,
+    input  logic                   arr_acc_end_bank_i,
     input  logic                   pass_start_i,
     input  logic                   bus_busy_i,
     input  logic                   acc_cmd_vrd_valid_i,
@@ -91,7 +93,7 @@ module fv_cmd_sched_units #(
   wire retry_push;
   wire [TILE_W-1:0] retry_entry;
   wire [1:0] tile_armed;
-  wire tile_older;
+  wire last_issue;
   wire [1:0] tile_pass;
   wire stall_pass;
   wire check_fault;
@@ -181,13 +183,13 @@ module fv_cmd_sched_units #(
       .out_cmd_written_i          (out_cmd_written_i),
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
-      .tile_armed_i                (tile_armed),
-      .tile_older_i                (tile_older),
+      .tile_armed_i               (tile_armed),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
       .check_fault_i              (check_fault),
       .bank_free_o                (bank_free),
       .bank_feed_o                (bank_feed),
+      .last_issue_o               (last_issue),
       .retry_valid_o              (retry_valid),
       .retry_pending_o            (retry_pending),
       .retry_push_o               (retry_push),
@@ -221,13 +223,15 @@ module fv_cmd_sched_units #(
       .abort_i                (abort_i),
       .act_cmd_tile_fed_i     (act_cmd_tile_fed_i),
       .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+      .arr_acc_end_valid_i    (arr_acc_end_valid_i),
+      .arr_acc_end_bank_i     (arr_acc_end_bank_i),
       .bank_feed_i            (bank_feed),
+      .last_issue_i           (last_issue),
       .vrd_take_i             (vrd_take),
       .vrd_bank_i             (acc_cmd_vrd_bank_i),
       .pass_start_i           (pass_start_i),
       .bus_busy_i             (bus_busy_i),
-      .tile_armed_o            (tile_armed),
-      .tile_older_o            (tile_older),
+      .tile_armed_o           (tile_armed),
       .tile_pass_o            (tile_pass),
       .stall_pass_o           (stall_pass)
   );

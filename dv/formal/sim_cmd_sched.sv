@@ -70,6 +70,8 @@ module sim_cmd_sched;
   logic vrd_valid = 1'b0;
   logic fed = 1'b0;
   logic fed_bank = 1'b0;
+  logic tile_end = 1'b0;
+  logic tile_end_bank = 1'b0;
   logic vrd_ready;
   logic vrd_bank = 1'b0;
   logic [2:0] vrd_kind = '0;
@@ -138,6 +140,8 @@ module sim_cmd_sched;
       .cmd_act_job_retry_o        (job_retry),
       .act_cmd_tile_fed_i         (fed),
       .act_cmd_tile_fed_bank_i    (fed_bank),
+      .arr_acc_end_valid_i        (tile_end),
+      .arr_acc_end_bank_i         (tile_end_bank),
       .pass_start_i               (1'b0),
       .bus_busy_i                 (1'b1),
       .acc_cmd_vrd_valid_i        (vrd_valid),
@@ -192,6 +196,8 @@ module sim_cmd_sched;
   int param_open = 0;
   int fail_weight;
   int fault_weight;
+  int lost_weight;
+  int flip_weight;
   always_ff @(posedge clk) begin
     wgt_ready <= $urandom_range(2) != 0;
     param_ready <= $urandom_range(2) != 0;
@@ -201,29 +207,38 @@ module sim_cmd_sched;
     param_open <= layer_end ? 0 : param_open + int'(param_valid && param_ready) - int'(param_done);
   end
 
-  // feeder and accumulator: one verdict per taken job, in job order, after the job's last pixel,
-  // none under abort
+  // feeder, array and accumulator: one verdict per taken job, in job order, after the job's last
+  // pixel and its tile end, none under abort. The feeder's report of the last pixel is now and
+  // then lost or names the other bank, and the tile end then arms the bound alone.
   logic feed_q[$];
   bit head_fed;
+  bit head_ended;
   int vrd_delay = 0;
   always_ff @(posedge clk) begin
     job_ready <= $urandom_range(3) != 0;
     fed <= 1'b0;
+    tile_end <= 1'b0;
     if (!rst_n || abort || layer_end) begin
       feed_q = {};
       head_fed = 1'b0;
+      head_ended = 1'b0;
       vrd_valid <= 1'b0;
     end else begin
       if (vrd_take) begin
         void'(feed_q.pop_front());
         head_fed = 1'b0;
+        head_ended = 1'b0;
       end
       if (job_take) feed_q.push_back(job_bank);
       if (vrd_ready) vrd_valid <= 1'b0;
       if (feed_q.size() != 0 && !head_fed) begin
-        fed <= 1'b1;
-        fed_bank <= feed_q[0];
+        fed <= $urandom_range(99) >= lost_weight;
+        fed_bank <= feed_q[0] ^ ($urandom_range(99) < flip_weight);
         head_fed = 1'b1;
+      end else if (feed_q.size() != 0 && !head_ended) begin
+        tile_end <= 1'b1;
+        tile_end_bank <= feed_q[0];
+        head_ended = 1'b1;
       end else if (!vrd_valid || vrd_ready) begin
         vrd_valid <= 1'b0;
         if (feed_q.size() != 0 && vrd_delay == 0) begin
@@ -369,6 +384,8 @@ module sim_cmd_sched;
       last_pixels <= 7'($urandom_range(1, 64));
       fail_weight = $urandom_range(0, 40);
       fault_weight = $urandom_range(0, 20);
+      lost_weight = $urandom_range(0, 30);
+      flip_weight = $urandom_range(0, 30);
       layer_start <= 1'b1;
       @(posedge clk);
       layer_start <= 1'b0;

@@ -284,6 +284,16 @@ module mnt_tb_inject #(
     len  = '0;
   endtask
 
+  int tile_fed_dropped;
+
+  task automatic tile_fed_drop(bit on);
+    if (on) $error("gate level: no tile report to drop");
+  endtask
+
+  task automatic tile_fed_bank_flip();
+    $error("gate level: no tile report to flip");
+  endtask
+
   task automatic cfg_live_flip(output logic old, output logic now);
     $error("gate level: no layer configuration to flip");
     old = 1'b0;

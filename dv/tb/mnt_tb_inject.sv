@@ -918,6 +918,36 @@ module mnt_tb_inject #(
     end
   endtask
 
+  // The feeder's tile-last report as the command processor sees it, changed for one report.
+  // tile_fed_drop(1) holds the next report low and counts it in tile_fed_dropped once done, and
+  // tile_fed_drop(0) withdraws a drop that has not been made.
+  bit fed_drop_armed;
+  int tile_fed_dropped;
+  logic fed_bank_forced;
+
+  task automatic tile_fed_drop(bit on);
+    fed_drop_armed = on;
+  endtask
+
+  always @(negedge tb.clk) begin
+    if (fed_drop_armed && tb.dut.act_cmd_tile_fed === 1'b1) begin
+      fed_drop_armed = 1'b0;
+      force tb.dut.act_cmd_tile_fed = 1'b0;
+      @(negedge tb.clk);
+      release tb.dut.act_cmd_tile_fed;
+      tile_fed_dropped++;
+    end
+  end
+
+  // the bank of the next report, inverted for its one cycle
+  task automatic tile_fed_bank_flip();
+    @(negedge tb.clk iff tb.dut.act_cmd_tile_fed === 1'b1);
+    fed_bank_forced = !tb.dut.act_cmd_tile_fed_bank;
+    force tb.dut.act_cmd_tile_fed_bank = fed_bank_forced;
+    @(negedge tb.clk);
+    release tb.dut.act_cmd_tile_fed_bank;
+  endtask
+
   // the first copy of the configuration check's enable, deposited; Verilator refuses the write,
   // so there the task flips nothing and returns old equal to now
   task automatic cfg_live_flip(output logic old, output logic now);

@@ -73,6 +73,8 @@ module mnt_cmd (
     cmd_act_job_retry_o,
     act_cmd_tile_fed_i,
     act_cmd_tile_fed_bank_i,
+    arr_acc_end_valid_i,
+    arr_acc_end_bank_i,
     act_wgt_pass_start_i,
     axi_arvalid_i,
     axi_rvalid_i,
@@ -203,6 +205,8 @@ module mnt_cmd (
   output wire cmd_act_job_retry_o;
   input wire act_cmd_tile_fed_i;
   input wire act_cmd_tile_fed_bank_i;
+  input wire arr_acc_end_valid_i;
+  input wire arr_acc_end_bank_i;
   input wire act_wgt_pass_start_i;
 
   input wire axi_arvalid_i;
@@ -284,7 +288,7 @@ module mnt_cmd (
   wire bus_busy = axi_arvalid_i || axi_rvalid_i || axi_awvalid_i || axi_wvalid_i || axi_bvalid_i ||
       !dma_idle_i;
   wire [1:0] tile_armed;
-  wire tile_older;
+  wire last_issue;
   wire [1:0] tile_pass;
   wire stall_pass;
   wire check_fault;
@@ -520,12 +524,12 @@ module mnt_cmd (
       .out_cmd_drain_fault_i      (out_cmd_drain_fault_i),
       .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
       .tile_armed_i               (tile_armed),
-      .tile_older_i               (tile_older),
       .tile_pass_i                (tile_pass),
       .stall_pass_i               (stall_pass),
       .check_fault_i              (check_fault || cfg_fault || dma_check),
       .bank_free_o                (bank_free),
       .bank_feed_o                (cmd_arr_bank_feed_o),
+      .last_issue_o               (last_issue),
       .retry_valid_o              (retry_valid),
       .retry_pending_o            (retry_pending),
       .retry_push_o               (retry_push),
@@ -558,13 +562,15 @@ module mnt_cmd (
       .abort_i                (cmd_abort_o),
       .act_cmd_tile_fed_i     (act_cmd_tile_fed_i),
       .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+      .arr_acc_end_valid_i    (arr_acc_end_valid_i),
+      .arr_acc_end_bank_i     (arr_acc_end_bank_i),
       .bank_feed_i            (cmd_arr_bank_feed_o),
+      .last_issue_i           (last_issue),
       .vrd_take_i             (vrd_take),
       .vrd_bank_i             (acc_cmd_vrd_bank_i),
       .pass_start_i           (act_wgt_pass_start_i),
       .bus_busy_i             (bus_busy),
       .tile_armed_o           (tile_armed),
-      .tile_older_o           (tile_older),
       .tile_pass_o            (tile_pass),
       .stall_pass_o           (stall_pass)
   );

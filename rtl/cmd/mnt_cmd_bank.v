@@ -30,12 +30,12 @@ module mnt_cmd_bank (
     out_cmd_drain_fault_i,
     out_cmd_drain_fault_pixel_i,
     tile_armed_i,
-    tile_older_i,
     tile_pass_i,
     stall_pass_i,
     check_fault_i,
     bank_free_o,
     bank_feed_o,
+    last_issue_o,
     retry_valid_o,
     retry_pending_o,
     retry_push_o,
@@ -113,13 +113,13 @@ module mnt_cmd_bank (
   input wire [PIX_W-1:0] out_cmd_drain_fault_pixel_i;
 
   input wire [BANKS-1:0] tile_armed_i;
-  input wire tile_older_i;
   input wire [BANKS-1:0] tile_pass_i;
   input wire stall_pass_i;
   input wire check_fault_i;
 
   output wire [BANKS-1:0] bank_free_o;
   output wire [BANKS-1:0] bank_feed_o;
+  output wire last_issue_o;
   output wire retry_valid_o;
   output wire retry_pending_o;
   output wire retry_push_o;
@@ -275,6 +275,7 @@ module mnt_cmd_bank (
   assign bank_free_o[0] = state_good[0] && (bank_state_q[0] == BANK_FREE);
   assign bank_free_o[1] = state_good[1] && (bank_state_q[1] == BANK_FREE);
   assign bank_feed_o = feeding;
+  assign last_issue_o = last_issue_q;
 
   wire vrd_accept;
 
@@ -282,7 +283,7 @@ module mnt_cmd_bank (
       .bank_i      (acc_cmd_vrd_bank_i),
       .armed_i     (tile_armed_i),
       .feeding_i   (feeding),
-      .older_i     (tile_older_i),
+      .last_issue_i(last_issue_q),
       .accept_o    (vrd_accept)
   );
 

@@ -7,13 +7,15 @@ module mnt_cmd_bound (
     abort_i,
     act_cmd_tile_fed_i,
     act_cmd_tile_fed_bank_i,
+    arr_acc_end_valid_i,
+    arr_acc_end_bank_i,
     bank_feed_i,
+    last_issue_i,
     vrd_take_i,
     vrd_bank_i,
     pass_start_i,
     bus_busy_i,
     tile_armed_o,
-    tile_older_o,
     tile_pass_o,
     stall_pass_o
 );
@@ -49,14 +51,16 @@ module mnt_cmd_bound (
 
   input wire act_cmd_tile_fed_i;
   input wire act_cmd_tile_fed_bank_i;
+  input wire arr_acc_end_valid_i;
+  input wire arr_acc_end_bank_i;
   input wire [BANKS-1:0] bank_feed_i;
+  input wire last_issue_i;
   input wire vrd_take_i;
   input wire vrd_bank_i;
   input wire pass_start_i;
   input wire bus_busy_i;
 
   output wire [BANKS-1:0] tile_armed_o;
-  output wire tile_older_o;
   output wire [BANKS-1:0] tile_pass_o;
   output wire stall_pass_o;
 
@@ -68,21 +72,35 @@ module mnt_cmd_bound (
   reg [BANKS-1:0] tile_armed_q;
   reg [TILE_CNT_W-1:0] tile_count_q[0:BANKS-1];
   reg [BANKS-1:0] tile_pass_q;
-  reg tile_older_q;
+  reg [BANKS-1:0] tile_taken_q;
 
-  reg [BANKS-1:0] tile_fed;
   reg [BANKS-1:0] tile_vrd;
+  reg [BANKS-1:0] tile_open;
+  reg [BANKS-1:0] tile_wait;
+  reg [BANKS-1:0] tile_first;
+  reg [BANKS-1:0] tile_fed;
+  reg [BANKS-1:0] tile_end;
   reg [BANKS-1:0] tile_due;
   reg [BANKS-1:0] tile_stays;
 
-  // A bound is kept only while its bank holds a tile being fed, and a report for any other bank
-  // arms nothing. An upset bank flag of the feeder would otherwise arm the bound of a tile that
-  // has had its verdict and may already be written.
+  // A bound is armed only while its bank holds a tile being fed that has had no verdict, because
+  // an upset bank flag of the feeder would otherwise arm the bound of a tile that may already be
+  // written. The array's tile end, taken from its own record, arms a bound that the feeder's
+  // report left unarmed, so one lost or misdirected report still lets the verdict be taken.
+  // Tiles end in issue order, so neither arms the newer tile while the older one is still open.
   always @(*) begin
     for (i = 0; i < BANKS; i = i + 1) begin
-      tile_fed[i]   = act_cmd_tile_fed_i && (act_cmd_tile_fed_bank_i == i[0]) && bank_feed_i[i];
-      tile_vrd[i]   = vrd_take_i && (vrd_bank_i == i[0]);
-      tile_due[i]   = tile_armed_q[i] && bank_feed_i[i] && (tile_count_q[i] == TILE_LAST) &&
+      tile_vrd[i]  = vrd_take_i && (vrd_bank_i == i[0]);
+      tile_open[i] = bank_feed_i[i] && !tile_vrd[i] && !tile_taken_q[i];
+      tile_wait[i] = tile_open[i] && !tile_armed_q[i];
+    end
+    for (i = 0; i < BANKS; i = i + 1) begin
+      tile_first[i] = !(tile_wait[1-i] && (last_issue_i == i[0]));
+      tile_fed[i] = act_cmd_tile_fed_i && (act_cmd_tile_fed_bank_i == i[0]) && tile_open[i] &&
+          tile_first[i];
+      tile_end[i] = arr_acc_end_valid_i && (arr_acc_end_bank_i == i[0]) && tile_wait[i] &&
+          tile_first[i];
+      tile_due[i] = tile_armed_q[i] && bank_feed_i[i] && (tile_count_q[i] == TILE_LAST) &&
           !tile_vrd[i];
       tile_stays[i] = tile_armed_q[i] && bank_feed_i[i] && !tile_vrd[i] && !tile_due[i];
     end
@@ -92,16 +110,19 @@ module mnt_cmd_bound (
     if (!rst_ni) begin
       tile_armed_q <= {BANKS{1'b0}};
       tile_pass_q  <= {BANKS{1'b0}};
+      tile_taken_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         tile_count_q[i] <= {TILE_CNT_W{1'b0}};
       end
     end else if (clear) begin
       tile_armed_q <= {BANKS{1'b0}};
       tile_pass_q  <= {BANKS{1'b0}};
+      tile_taken_q <= {BANKS{1'b0}};
     end else begin
-      tile_pass_q <= tile_due;
+      tile_pass_q  <= tile_due;
+      tile_taken_q <= tile_vrd;
       for (i = 0; i < BANKS; i = i + 1) begin
-        if (tile_fed[i]) begin
+        if (tile_fed[i] || tile_end[i]) begin
           tile_armed_q[i] <= 1'b1;
           tile_count_q[i] <= TILE_ONE;
         end else if (tile_stays[i]) begin
@@ -110,17 +131,6 @@ module mnt_cmd_bound (
           tile_armed_q[i] <= 1'b0;
         end
       end
-    end
-  end
-
-  // bank fed first among the armed ones, whose verdict is the next one due
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tile_older_q <= 1'b0;
-    end else if (tile_fed[0] && !tile_stays[1]) begin
-      tile_older_q <= 1'b0;
-    end else if (tile_fed[1] && !tile_stays[0]) begin
-      tile_older_q <= 1'b1;
     end
   end
 
@@ -158,7 +168,6 @@ module mnt_cmd_bound (
   end
 
   assign tile_armed_o = tile_armed_q;
-  assign tile_older_o = tile_older_q;
   assign tile_pass_o  = tile_pass_q;
   assign stall_pass_o = stall_pass_q;
 

@@ -14,6 +14,8 @@ module mnt_cmd_bound_chk #(
 
     input logic act_cmd_tile_fed_i,
     input logic act_cmd_tile_fed_bank_i,
+    input logic arr_acc_end_valid_i,
+    input logic arr_acc_end_bank_i,
     input logic [1:0] bank_feed,
     input logic act_wgt_pass_start_i,
     input logic vrd_hs,
@@ -21,6 +23,7 @@ module mnt_cmd_bound_chk #(
     input logic [4:0] axi_valid,
     input logic dma_idle_i,
 
+    input logic [1:0] tile_armed,
     input logic [1:0] tile_pass,
     input logic       stall_pass,
 
@@ -38,27 +41,65 @@ module mnt_cmd_bound_chk #(
   localparam int IDLE_END_MAX = 4;
   localparam int LOG_WAIT_MAX = 3;
 
-  // reference ages of the tile bounds, in cycles since the last pixel of a tile being fed
+  // the bank given its tile last, from the rise of its feed, which is the order of the issue
+  logic [1:0] feed_q;
+  logic newest_q;
+  wire [1:0] feed_rose = bank_feed & ~feed_q;
+  wire newest = feed_rose[1] ? 1'b1 : (feed_rose[0] ? 1'b0 : newest_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_q   <= '0;
+      newest_q <= 1'b0;
+    end else begin
+      feed_q   <= bank_feed;
+      newest_q <= newest;
+    end
+  end
+
+  // reference ages of the tile bounds, in cycles since the last pixel of a tile being fed, or
+  // since the array's end of that tile when the feeder's report was not taken
   logic tile_armed_q[2];
   logic tile_expired_q[2];
+  logic tile_taken_q[2];
   int tile_age_q[2];
+  logic [1:0] vrd;
+  logic [1:0] open;
+  logic [1:0] waits;
+  logic [1:0] first;
+  logic [1:0] fed;
+  logic [1:0] ended;
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      vrd[b] = vrd_hs && acc_cmd_vrd_bank_i == 1'(b);
+      open[b] = bank_feed[b] && !vrd[b] && !tile_taken_q[b];
+      waits[b] = open[b] && !tile_armed_q[b];
+    end
+    for (int b = 0; b < 2; b++) begin
+      first[b] = !(waits[1-b] && newest == 1'(b));
+      fed[b] = act_cmd_tile_fed_i && act_cmd_tile_fed_bank_i == 1'(b) && open[b] && first[b];
+      ended[b] = arr_acc_end_valid_i && arr_acc_end_bank_i == 1'(b) && waits[b] && first[b];
+    end
+  end
+
   for (genvar b = 0; b < 2; b++) begin : g_tile
-    wire fed = act_cmd_tile_fed_i && act_cmd_tile_fed_bank_i == b && bank_feed[b];
-    wire vrd = vrd_hs && acc_cmd_vrd_bank_i == b;
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-          tile_armed_q[b] <= 1'b0;
+        tile_armed_q[b] <= 1'b0;
         tile_expired_q[b] <= 1'b0;
+        tile_taken_q[b] <= 1'b0;
         tile_age_q[b] <= 0;
       end else if (cmd_layer_start_o || layer_end || cmd_abort_o) begin
-          tile_armed_q[b] <= 1'b0;
+        tile_armed_q[b] <= 1'b0;
         tile_expired_q[b] <= 1'b0;
+        tile_taken_q[b] <= 1'b0;
       end else begin
-        tile_expired_q[b] <= tile_armed_q[b] && bank_feed[b] && tile_age_q[b] == TILE_VERDICT_MAX && !vrd;
-        if (fed) begin
+        tile_expired_q[b] <= tile_armed_q[b] && bank_feed[b] && tile_age_q[b] == TILE_VERDICT_MAX &&
+            !vrd[b];
+        tile_taken_q[b] <= vrd[b];
+        if (fed[b] || ended[b]) begin
           tile_armed_q[b] <= 1'b1;
           tile_age_q[b] <= 1;
-        end else if (vrd || !bank_feed[b] || tile_age_q[b] == TILE_VERDICT_MAX) begin
+        end else if (vrd[b] || !bank_feed[b] || tile_age_q[b] == TILE_VERDICT_MAX) begin
           tile_armed_q[b] <= 1'b0;
         end else if (tile_armed_q[b]) begin
           tile_age_q[b] <= tile_age_q[b] + 1;
@@ -124,6 +165,19 @@ module mnt_cmd_bound_chk #(
   endclocking
   default disable iff (!live_chk_q || !rst_ni);
 
+  // the bounds are armed as the reference arms them, and a tile of a bank being fed whose end
+  // the array reports is armed from the next cycle, even when the feeder's report was lost
+  a_tile_armed_0 :
+  assert property (tile_armed[0] == tile_armed_q[0]);
+  a_tile_armed_1 :
+  assert property (tile_armed[1] == tile_armed_q[1]);
+  a_tile_end_armed_0 :
+  assert property (arr_acc_end_valid_i && !arr_acc_end_bank_i && waits[0] && first[0] &&
+      !cmd_layer_start_o && !layer_end && !cmd_abort_o |=> tile_armed[0]);
+  a_tile_end_armed_1 :
+  assert property (arr_acc_end_valid_i && arr_acc_end_bank_i && waits[1] && first[1] &&
+      !cmd_layer_start_o && !layer_end && !cmd_abort_o |=> tile_armed[1]);
+
   // a bound is passed exactly when its count is reached without a verdict or progress
   a_tile_pass_exact_0 :
   assert property (tile_pass[0] == tile_expired_q[0]);
@@ -175,12 +229,15 @@ bind mnt_cmd mnt_cmd_bound_chk #(
     .abort_code(u_csr.abort_code_q),
     .act_cmd_tile_fed_i(act_cmd_tile_fed_i),
     .act_cmd_tile_fed_bank_i(act_cmd_tile_fed_bank_i),
+    .arr_acc_end_valid_i(arr_acc_end_valid_i),
+    .arr_acc_end_bank_i(arr_acc_end_bank_i),
     .bank_feed(cmd_arr_bank_feed_o),
     .act_wgt_pass_start_i(act_wgt_pass_start_i),
     .vrd_hs(acc_cmd_vrd_valid_i && cmd_acc_vrd_ready_o),
     .acc_cmd_vrd_bank_i(acc_cmd_vrd_bank_i),
     .axi_valid({axi_arvalid_i, axi_rvalid_i, axi_awvalid_i, axi_wvalid_i, axi_bvalid_i}),
     .dma_idle_i(dma_idle_i),
+    .tile_armed(u_bound.tile_armed_o),
     .tile_pass(u_bound.tile_pass_o),
     .stall_pass(u_bound.stall_pass_o),
     .log_push(log_push),

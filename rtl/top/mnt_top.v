@@ -346,6 +346,8 @@ module mnt_top #(
       .cmd_act_job_retry_o        (cmd_act_job_retry),
       .act_cmd_tile_fed_i         (act_cmd_tile_fed),
       .act_cmd_tile_fed_bank_i    (act_cmd_tile_fed_bank),
+      .arr_acc_end_valid_i        (arr_acc_end_valid),
+      .arr_acc_end_bank_i         (arr_acc_end_bank),
       .act_wgt_pass_start_i       (act_wgt_pass_start),
       .axi_arvalid_i              (axi_arvalid_o),
       .axi_rvalid_i               (axi_rvalid_i),

@@ -67,11 +67,12 @@
     int abort_tile[$];
     bit abort_retry[$];
 
-    // the verdict rule of the command processor: a tile whose last pixel was reported while its
-    // bank held it, decided oldest first
+    // the verdict rule of the command processor: a tile whose last pixel the feeder reported, or
+    // whose end the array reported, while its bank held it and no older tile was still open,
+    // decided in the order of the issue
     bit armed[2];
-    longint armed_at[2];
     bit taken_q[2];
+    bit newest;
     bit refusal_pending;
     bit refusal_seen;
     int refusal_index;
@@ -104,6 +105,7 @@
       abort_retry.delete();
       armed = '{0, 0};
       taken_q = '{0, 0};
+      newest = 0;
       refusal_pending = 0;
       refusal_seen = 0;
     endfunction
@@ -116,8 +118,11 @@
 
     function void sample();
       int pix, tile, b;
-      bit active, report, report_bank, accept;
-      bit held[2];
+      bit active, report, report_bank, ended, ended_bank, accept;
+      bit feeding[2];
+      bit open[2];
+      bit waits[2];
+      bit first[2];
       bit taken[2];
       if (vif.layer_start === 1'b1) begin
         cur = sb.cur;
@@ -126,7 +131,14 @@
       active = 0;
       report = tb.dut.act_cmd_tile_fed === 1'b1;
       report_bank = tb.dut.act_cmd_tile_fed_bank === 1'b1;
+      ended = tb.dut.arr_acc_end_valid === 1'b1;
+      ended_bank = tb.dut.arr_acc_end_bank === 1'b1;
       taken = '{0, 0};
+
+      // a bank is held from the issue of its job to the cycle after its verdict
+      if (vif.job_valid === 1'b1) newest = vif.job_bank;
+      for (int i = 0; i < 2; i++)
+        feeding[i] = bank_busy[i] || taken_q[i] || (vif.job_valid === 1'b1 && vif.job_bank == i);
 
       // a refusal counts when no abort has begun by the next cycle
       if (refusal_pending && vif.cmd_abort !== 1'b1) begin
@@ -152,7 +164,7 @@
       if (vif.vrd_valid === 1'b1 && vif.vrd_ready === 1'b1) begin
         active = 1;
         b = vif.vrd_bank;
-        accept = bank_busy[b] && armed[b] && (!armed[1-b] || armed_at[b] < armed_at[1-b]);
+        accept = feeding[b] && armed[b] && (!(armed[1-b] && feeding[1-b]) || newest != b);
         if (!accept && vif.cmd_abort !== 1'b1 && !refusal_seen && cur != null) begin
           refusal_pending = 1;
           pending_index = history_size();
@@ -171,15 +183,17 @@
           end
         bank_busy[b] = 0;
       end
-      // the command processor holds a bank until the cycle after its verdict
+      // neither report arms the newer tile while the older one is open and has not ended
       for (int i = 0; i < 2; i++) begin
-        held[i] = bank_busy[i] || taken[i] || taken_q[i];
-        if (report && report_bank == i && held[i]) begin
-          if (!armed[i]) armed_at[i] = cycle;
+        open[i] = feeding[i] && !taken[i] && !taken_q[i];
+        waits[i] = open[i] && !armed[i];
+      end
+      for (int i = 0; i < 2; i++) first[i] = !(waits[1-i] && newest == i);
+      for (int i = 0; i < 2; i++) begin
+        if ((report && report_bank == i && open[i] && first[i]) ||
+            (ended && ended_bank == i && waits[i] && first[i]))
           armed[i] = 1;
-        end else if (!held[i]) begin
-          armed[i] = 0;
-        end
+        else if (!feeding[i]) armed[i] = 0;
       end
       taken_q = taken;
 
