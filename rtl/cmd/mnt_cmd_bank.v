@@ -369,7 +369,7 @@ module mnt_cmd_bank (
   end
 
   // bank owners, every event below needs a different current owner
-  reg [BANKS-1:0] state_write;
+  reg [  BANKS-1:0] state_write;
   reg [2*BANKS-1:0] state_next;
   reg [2*BANKS-1:0] state_now;
 
@@ -439,9 +439,9 @@ module mnt_cmd_bank (
   // tile record of each bank, a retry copies it into the bank it gets
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_retry_q <= {BANKS{1'b0}};
+      bank_retry_q   <= {BANKS{1'b0}};
       bank_noclean_q <= {BANKS{1'b0}};
-      last_issue_q <= 1'b0;
+      last_issue_q   <= 1'b0;
       for (i = 0; i < BANKS; i = i + 1) begin
         bank_group_q[i]  <= {KG_W{1'b0}};
         bank_tile_q[i]   <= {TILE_LOW_W{1'b0}};

@@ -70,13 +70,13 @@ module mnt_cmd_bound_chk #(
   logic [1:0] ended;
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      vrd[b] = vrd_hs && acc_cmd_vrd_bank_i == 1'(b);
-      open[b] = bank_feed[b] && !vrd[b] && !tile_taken_q[b];
+      vrd[b]   = vrd_hs && acc_cmd_vrd_bank_i == 1'(b);
+      open[b]  = bank_feed[b] && !vrd[b] && !tile_taken_q[b];
       waits[b] = open[b] && !tile_armed_q[b];
     end
     for (int b = 0; b < 2; b++) begin
       first[b] = !(waits[1-b] && newest == 1'(b));
-      fed[b] = act_cmd_tile_fed_i && act_cmd_tile_fed_bank_i == 1'(b) && open[b] && first[b];
+      fed[b]   = act_cmd_tile_fed_i && act_cmd_tile_fed_bank_i == 1'(b) && open[b] && first[b];
       ended[b] = arr_acc_end_valid_i && arr_acc_end_bank_i == 1'(b) && waits[b] && first[b];
     end
   end
@@ -89,16 +89,16 @@ module mnt_cmd_bound_chk #(
         tile_taken_q[b] <= 1'b0;
         tile_age_q[b] <= 0;
       end else if (cmd_layer_start_o || layer_end || cmd_abort_o) begin
-        tile_armed_q[b] <= 1'b0;
+        tile_armed_q[b]   <= 1'b0;
         tile_expired_q[b] <= 1'b0;
-        tile_taken_q[b] <= 1'b0;
+        tile_taken_q[b]   <= 1'b0;
       end else begin
         tile_expired_q[b] <= tile_armed_q[b] && bank_feed[b] && tile_age_q[b] == TILE_VERDICT_MAX &&
             !vrd[b];
         tile_taken_q[b] <= vrd[b];
         if (fed[b] || ended[b]) begin
           tile_armed_q[b] <= 1'b1;
-          tile_age_q[b] <= 1;
+          tile_age_q[b]   <= 1;
         end else if (vrd[b] || !bank_feed[b] || tile_age_q[b] == TILE_VERDICT_MAX) begin
           tile_armed_q[b] <= 1'b0;
         end else if (tile_armed_q[b]) begin
@@ -110,10 +110,10 @@ module mnt_cmd_bound_chk #(
 
   // reference length of the current stretch without progress, this cycle included
   logic live_q;
-  int stall_run_q;
-  wire stall_event = act_wgt_pass_start_i || vrd_hs || (|axi_valid) || !dma_idle_i;
-  wire stall_counted = live_q && !cmd_abort_o && !stall_event;
-  int stall_run;
+  int   stall_run_q;
+  wire  stall_event = act_wgt_pass_start_i || vrd_hs || (|axi_valid) || !dma_idle_i;
+  wire  stall_counted = live_q && !cmd_abort_o && !stall_event;
+  int   stall_run;
   always_comb stall_run = stall_counted ? stall_run_q + 1 : 0;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,13 +127,13 @@ module mnt_cmd_bound_chk #(
   end
 
   // a passed bound, until its layer ends
-  wire passed = ((|tile_pass) || stall_pass) && !cmd_abort_o;
+  wire  passed = ((|tile_pass) || stall_pass) && !cmd_abort_o;
   logic bound_q;
   logic log_owed_q;
   logic stall_src_q;
-  int idle_run_q;
-  int log_wait_q;
-  wire timeout_push = log_push && log_push_kind == VRD_TIMEOUT;
+  int   idle_run_q;
+  int   log_wait_q;
+  wire  timeout_push = log_push && log_push_kind == VRD_TIMEOUT;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q <= 1'b0;

@@ -71,11 +71,11 @@ module mnt_cmd_cfg_par (
     parity_next[GROUPS-3] = ^chan_next_i;
     parity_next[GROUPS-4] = ^size_next_i;
     parity_next[GROUPS-5] = ^loop_next_i;
-    parity_now[GROUPS-1] = ^layer_i;
-    parity_now[GROUPS-2] = ^mode_i;
-    parity_now[GROUPS-3] = ^chan_i;
-    parity_now[GROUPS-4] = ^size_i;
-    parity_now[GROUPS-5] = ^loop_i;
+    parity_now[GROUPS-1]  = ^layer_i;
+    parity_now[GROUPS-2]  = ^mode_i;
+    parity_now[GROUPS-3]  = ^chan_i;
+    parity_now[GROUPS-4]  = ^size_i;
+    parity_now[GROUPS-5]  = ^loop_i;
     for (i = 0; i < ADDRS; i = i + 1) begin
       parity_next[i] = ^addr_next_i[i*ADDR_W+:ADDR_W];
       parity_now[i]  = ^addr_i[i*ADDR_W+:ADDR_W];

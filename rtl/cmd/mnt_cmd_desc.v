@@ -426,18 +426,18 @@ module mnt_cmd_desc (
   mnt_cmd_cfg_par #(
       .N(N)
   ) u_par (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .go_i        (go),
-      .end_i       (end_i),
-      .hold_i      (state_q == ST_HOLD),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(start_i),
+      .go_i(go),
+      .end_i(end_i),
+      .hold_i(state_q == ST_HOLD),
       .layer_next_i(f_layer),
-      .mode_next_i ({f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw}),
-      .chan_next_i ({f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]}),
-      .size_next_i ({f_h_in, f_w_in, f_h_out, f_w_out}),
-      .loop_next_i ({slot_split, tiles_last, last_pixels_s2, div_quo_q, div_rem_q}),
-      .addr_next_i ({
+      .mode_next_i({f_layer, f_r, f_stride2, f_pad_top, f_pad_left, f_relu, f_raw}),
+      .chan_next_i({f_c, f_k, cg_s1[CG_W-1:0], kg_s1[KG_W-1:0], passes_s2[PASS_W-1:0]}),
+      .size_next_i({f_h_in, f_w_in, f_h_out, f_w_out}),
+      .loop_next_i({slot_split, tiles_last, last_pixels_s2, div_quo_q, div_rem_q}),
+      .addr_next_i({
         word_q[DW_IN_BASE],
         word_q[DW_IN_PLANE],
         word_q[DW_IN_ROW],
@@ -447,8 +447,8 @@ module mnt_cmd_desc (
         word_q[DW_OUT_PLANE],
         word_q[DW_OUT_ROW]
       }),
-      .layer_i     (layer_id_q),
-      .mode_i      ({
+      .layer_i(layer_id_q),
+      .mode_i({
         cmd_cfg_layer_o,
         cmd_cfg_r_o,
         cmd_cfg_stride2_o,
@@ -457,10 +457,10 @@ module mnt_cmd_desc (
         cmd_cfg_relu_o,
         cmd_cfg_raw_o
       }),
-      .chan_i      ({cmd_cfg_c_o, cmd_cfg_k_o, cmd_cfg_cg_o, cmd_cfg_kg_o, cmd_cfg_passes_o}),
-      .size_i      ({cmd_cfg_h_in_o, cmd_cfg_w_in_o, cmd_cfg_h_out_o, cmd_cfg_w_out_o}),
-      .loop_i      ({slot_split_o, tiles_last_o, last_pixels_o, step_rows_o, step_cols_o}),
-      .addr_i      ({
+      .chan_i({cmd_cfg_c_o, cmd_cfg_k_o, cmd_cfg_cg_o, cmd_cfg_kg_o, cmd_cfg_passes_o}),
+      .size_i({cmd_cfg_h_in_o, cmd_cfg_w_in_o, cmd_cfg_h_out_o, cmd_cfg_w_out_o}),
+      .loop_i({slot_split_o, tiles_last_o, last_pixels_o, step_rows_o, step_cols_o}),
+      .addr_i({
         cmd_cfg_in_base_o,
         cmd_cfg_in_plane_o,
         cmd_cfg_in_row_o,
@@ -471,7 +471,7 @@ module mnt_cmd_desc (
         cmd_cfg_out_row_o
       }),
       .layer_good_o(layer_id_good),
-      .fault_o     (cfg_fault_o)
+      .fault_o(cfg_fault_o)
   );
 
   assign cmd_dma_rd_valid_o = req_valid_q;

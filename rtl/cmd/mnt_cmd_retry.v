@@ -109,7 +109,7 @@ module mnt_cmd_retry (
       .check_fault_o(retry_check)
   );
 
-  assign drain_full_o = drain_level == LEVEL_FULL;
+  assign drain_full_o  = drain_level == LEVEL_FULL;
   assign drain_empty_o = drain_level == {LEVEL_W{1'b0}};
   assign check_fault_o = drain_check || retry_check;
 

@@ -227,7 +227,7 @@ module mnt_cmd_sched (
       ctx_wgt_q   <= {BANKS{1'b0}};
       ctx_param_q <= {BANKS{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
-        ctx_group_q[i] <= {KG_W{1'b0}};
+        ctx_group_q[i]   <= {KG_W{1'b0}};
         ctx_written_q[i] <= {TILE_IDX_W{1'b0}};
       end
       alloc_group_q <= {KG_W{1'b0}};
