@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest with its compare and the second written-tile counts (``mnt_cmd_nest_par``), the parity of its bank states and tile records (``mnt_cmd_bank_par``), of its retry and drain records (``mnt_cmd_pq_par``) and of the layer configuration with the check's enable (``mnt_cmd_cfg_par``), its verdict acceptance (``mnt_cmd_accept``), and the output stage's re-check of every drained pixel.
 
 Naming
 ------
@@ -169,7 +169,9 @@ Layer control
 Progress bounds
 ~~~~~~~~~~~~~~~
 
-The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank only while the bank table holds the bank as being fed. A verdict taken for the bank disarms the bound, and so does the bank leaving that state. A flipped bank flag of the feeder therefore cannot arm the bound of a tile that has had its verdict, and a TIMEOUT entry of the tile bound always names a tile without a verdict, which is never drained. A pulse for a bank that is not being fed is dropped. When the tile that the feeder was finishing then gets no verdict, the stall bound ends the layer and its entry names that tile as the oldest one being fed. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
+The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank only while the bank table holds the bank as being fed and no verdict has been taken for it, neither in that cycle nor in the cycle before, when the table still holds the decided bank. A verdict taken for the bank disarms the bound, and so does the bank leaving that state. A flipped bank flag of the feeder therefore cannot arm the bound of a tile that has had its verdict, and a TIMEOUT entry of the tile bound always names a tile without a verdict, which is never drained. A pulse for a bank that is not being fed is dropped.
+
+The array's tile end (``arr_acc_end_valid`` with ``arr_acc_end_bank``) arms the bound as well, but only a bound that is not armed yet, under the same conditions. The array takes the end and its bank from its own record of the pass, which counts the passes itself and which an upset of the feeder's flags does not reach. In a sound tile the end follows the feeder's pulse by 2N + 3 cycles, so the bound starts at the pulse as before. When the pulse is lost or names the other bank, the bound starts at the array's end instead, and the tile's verdict is taken like any other: a CLEAN tile is written, and a CHECKER or UNCORR verdict is retried. Tiles end in the order in which they were issued, so neither source arms the bound of the newer of two tiles being fed while the older one is still waiting for its end. A pulse that names the newer tile's bank in place of the older one therefore arms nothing, and the newer tile's bound does not start early. The order is that of the issue (``last_issue_q`` of ``mnt_cmd_bank``), which no report can change. When the tile that the feeder was finishing then gets no verdict, the stall bound ends the layer and its entry names that tile as the oldest one being fed. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
 
 A passed bound fails the layer like a second failing verdict, so the clean abort starts in the next cycle with code UNCORRECTABLE and ``fault_o`` rises. The TIMEOUT entry is appended in the first cycle in which no verdict or drain-fault entry is pushed, and the layer end waits for it. The entry takes the tile index, k-group and retry bit from the bank table: the bank whose bound was passed, or for the stall bound the bank that was given its tile first among those still being fed. The tile is never drained, because a drain is issued only outside an abort.
 
@@ -193,8 +195,8 @@ Verdicts and record checks
 
 The accumulator decides tiles in the order in which they were fed, so the next verdict always belongs to the oldest tile whose last pixel has been fed. The command processor takes a verdict for a bank only when these three conditions hold in the cycle in which it is presented:
 
-* the bank's tile bound is armed, so the feeder has reported the tile's last pixel and no verdict has been taken for it since (a verdict whose tile's report was lost to an upset of the feeder's flags is refused),
-* the bank's tile was fed before the other bank's, when the other bank's tile bound is armed as well (``mnt_cmd_bound`` keeps which of the two was armed first),
+* the bank's tile bound is armed, so the feeder or the array has reported the tile's end and no verdict has been taken for it since,
+* the bank's tile was issued before the other bank's, when the other bank is being fed and its tile bound is armed as well,
 * the bank table holds the bank as being fed.
 
 Any other verdict is never acted on. It frees no bank, starts no drain and pushes no retry, and it ends the layer through the clean abort with code UNCORRECTABLE. An upset of the verdict's bank bit therefore cannot drain a tile that is still being fed, and the tile that the verdict was meant for is never written either. Under an abort every verdict is dropped as before.
@@ -204,8 +206,8 @@ The command processor also checks its own records in every cycle, and each of th
 * The bank state of each bank carries a parity bit. A bank whose state fails its parity is neither free, fed nor ready to drain, so a flipped state can neither start a job in a bank that is still owned nor start a drain.
 * A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
 * The tile record of each bank (k-group, tile index, origin, pixel count, and the second-attempt and non-clean flags) carries a parity bit. The bit is set at the issue of the job and updated when a kept verdict sets the non-clean flag. The record is checked at the verdict and in every cycle in which the kept verdict waits for the drain register, and a verdict whose record fails is refused. An upset of a recorded origin or index therefore never places a tile elsewhere, and a flipped flag can neither change a retry bit or CNT_CORRECTED nor give a tile a third attempt.
-* Every entry of the drain records and of the retry records in ``mnt_cmd_retry`` is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
-* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end. A layer number that fails its parity is replaced by the configuration's copy of it, so LAYER_STATUS and the record check's entry still name the layer.
+* Every entry of the drain records and of the retry records in ``mnt_cmd_retry``, two instances of one queue (``mnt_cmd_pq``), is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
+* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end. A layer number that fails its parity is replaced by the configuration's copy of it, so LAYER_STATUS and the record check's entry still name the layer. The check's enable is kept in two registers, both set by the start pulse and cleared at the layer end and at the next descriptor fetch, and the check runs while either is set, so one upset cannot switch it off. Two copies that differ while the descriptor unit holds a running layer fail the check like a field. A copy set by an upset between layers is cleared at the next fetch before the layer number is rewritten, so it reports nothing.
 * The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
 
 Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
@@ -424,7 +426,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 99 %
      - ``make faultsim``
 
-The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, the parity of the retry and drain records in ``mnt_cmd_retry`` and of the layer configuration in ``mnt_cmd_desc``, and the request parity of the DMA are not in modules of their own and are not counted.
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The request parity of the DMA is not in a module of its own and is not counted. The check share in the table above was measured before the parity and compare logic of the command processor was moved into the modules ``mnt_cmd_bank_par``, ``mnt_cmd_pq_par``, ``mnt_cmd_cfg_par``, ``mnt_cmd_nest_par`` and ``mnt_cmd_accept``, which are now listed, and it has not been measured since.
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~

@@ -225,7 +225,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-43
      - The feeder's report that a tile's last pixel was presented (``act_cmd_tile_fed``) is lost, or its bank bit flips, while the sideband, the array's record and the data are sound. The tile bound of its bank is not armed, so the tile's verdict, CLEAN or CHECKER, is refused and the layer ends UNCORRECTABLE after the first failure instead of a retry.
      - minor
-     - None yet. No wrong byte is written and ``fault_o`` rises, so the cost is availability. Arming the bound from either the feeder's report or the array's tile end would let one of the two be lost.
+     - The array's tile end, which the array takes from its own record of the pass, arms a tile bound that the feeder's report has left unarmed, so a lost or misdirected report delays the start of the bound by 2N + 3 cycles and the verdict is taken as usual. Neither source arms the bound of the newer of two tiles being fed while the older one has not ended, so a report that names the newer tile's bank arms nothing. The verdict acceptance takes the order of two armed tiles from the order of their issue instead of the order in which their bounds were armed.
      - ``upset_feed_n8``, ``upset_feed_n8_s2``, ``upset_feed_n32`` (flips of the feeder's flags, among them lost tile-last reports, end correct, retried or UNCORRECTABLE)
    * - DR-44
      - A bit of the second copy of the array's pass-sequence check (its count of passes left) flips in mid-tile. The copies then disagree at the tile's last pass, and if the second copy does not realign it keeps disagreeing through the next tile and the retry of the first, so one upset fails the same tile twice.
