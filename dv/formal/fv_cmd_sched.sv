@@ -550,6 +550,9 @@ module fv_cmd_sched (
       // own record checks never fire in a fault-free run
       no_check_fault: assert (!dut.u_sched.u_nest_par.check_fault_q && !dut.u_bank.check_seen_q);
 
+      // a bound is armed as the reference arms it, by a tile pulse or a tile end
+      bound_armed: assert (dut.u_bound.tile_armed_q == tile_armed_q);
+
       // a bound is passed exactly when its count is reached, never while verdicts come in time
       bound_tile: assert (dut.tile_pass == tile_expired_q);
       bound_stall: assert (dut.stall_pass == stall_due_q);
