@@ -773,20 +773,20 @@ module mnt_tb_inject #(
 
   function automatic int retry_width(int field);
     case (field)
-      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q);
-      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
-      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q);
-      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[0]);
-      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_q);
-      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q);
-      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q);
-      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q);
-      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
-      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q);
-      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[0]);
-      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q);
+      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.wr_q);
+      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q);
+      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q);
+      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.parity_q);
+      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.mem[0]);
+      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q);
+      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q);
+      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.rdata_q);
+      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.wr_q);
+      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q);
+      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q);
+      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_par.parity_q);
+      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.mem[0]);
+      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.rdata_q);
       default: return 0;
     endcase
   endfunction
@@ -794,24 +794,24 @@ module mnt_tb_inject #(
   // stored retries, the head flag, drained tiles not yet reported and a drain record just read,
   // sampled in the middle of a cycle
   function automatic int retry_stored();
-    return int'(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
+    return int'(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q);
   endfunction
 
   function automatic bit retry_head();
-    return tb.dut.u_cmd.u_bank.u_retry.retry_head_q;
+    return tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q;
   endfunction
 
   function automatic int drain_level();
-    return int'(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
+    return int'(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q);
   endfunction
 
   function automatic bit drain_read();
-    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q;
+    return tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.held_q;
   endfunction
 
   // the drain record just read belongs to a failed drain re-check, and its retry is pushed now
   function automatic bit drain_fault_read();
-    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
+    return tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.held_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
   endfunction
 
   // one bit flip, deposited, of a retry or drain record field
@@ -824,26 +824,26 @@ module mnt_tb_inject #(
     now = '0;
     bits = 0;
     case (field)
-      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q)
-      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q)
-      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q)
-      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q)
+      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.wr_q)
+      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q)
+      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q)
+      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.parity_q)
       RETRY_SLOT: begin
-        slot = int'(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[slot])
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q);
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.mem[slot])
       end
-      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_q)
-      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q)
-      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q)
-      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q)
-      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q)
-      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_level_q)
-      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q)
+      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q)
+      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q)
+      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.rdata_q)
+      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.wr_q)
+      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q)
+      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q)
+      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_par.parity_q)
       DRAIN_SLOT: begin
-        slot = int'(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[slot])
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q);
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.mem[slot])
       end
-      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q)
+      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.rdata_q)
       default: ;
     endcase
   endtask
@@ -883,7 +883,7 @@ module mnt_tb_inject #(
       26: return $bits(tb.dut.u_cmd.u_desc.last_pixels_o);
       27: return $bits(tb.dut.u_cmd.u_desc.step_rows_o);
       28: return $bits(tb.dut.u_cmd.u_desc.step_cols_o);
-      29: return $bits(tb.dut.u_cmd.u_desc.cfg_parity_q);
+      29: return $bits(tb.dut.u_cmd.u_desc.u_par.parity_q);
       30: return $bits(tb.dut.u_cmd.u_desc.layer_id_q);
       default: return 0;
     endcase
@@ -891,7 +891,7 @@ module mnt_tb_inject #(
 
   // the layer's configuration is live from its start pulse to its end
   function automatic bit cfg_live();
-    return tb.dut.u_cmd.u_desc.cfg_live_q;
+    return |tb.dut.u_cmd.u_desc.u_par.live_q;
   endfunction
 
   // one bit flip, deposited, of a configuration field
@@ -932,7 +932,7 @@ module mnt_tb_inject #(
       26: `MNT_FLIP(tb.dut.u_cmd.u_desc.last_pixels_o)
       27: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_rows_o)
       28: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_cols_o)
-      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.cfg_parity_q)
+      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.u_par.parity_q)
       30: `MNT_FLIP(tb.dut.u_cmd.u_desc.layer_id_q)
       default: ;
     endcase
@@ -1363,6 +1363,48 @@ module mnt_tb_inject #(
 
   `undef MNT_OUT_FLIP
   `undef MNT_OUT_FLIP_BIT
+
+
+  // The feeder's tile-last report as the command processor sees it, changed for one report.
+  // tile_fed_drop(1) holds the next report low and counts it in tile_fed_dropped once done, and
+  // tile_fed_drop(0) withdraws a drop that has not been made.
+  bit fed_drop_armed;
+  int tile_fed_dropped;
+  logic fed_bank_forced;
+
+  task automatic tile_fed_drop(bit on);
+    fed_drop_armed = on;
+  endtask
+
+  always @(negedge tb.clk) begin
+    if (fed_drop_armed && tb.dut.act_cmd_tile_fed === 1'b1) begin
+      fed_drop_armed = 1'b0;
+      force tb.dut.act_cmd_tile_fed = 1'b0;
+      @(negedge tb.clk);
+      release tb.dut.act_cmd_tile_fed;
+      tile_fed_dropped++;
+    end
+  end
+
+  // the bank of the next report, inverted for its one cycle
+  task automatic tile_fed_bank_flip();
+    @(negedge tb.clk iff tb.dut.act_cmd_tile_fed === 1'b1);
+    fed_bank_forced = !tb.dut.act_cmd_tile_fed_bank;
+    force tb.dut.act_cmd_tile_fed_bank = fed_bank_forced;
+    @(negedge tb.clk);
+    release tb.dut.act_cmd_tile_fed_bank;
+  endtask
+
+  // the first copy of the configuration check's enable, deposited; Verilator refuses the write,
+  // so there the task flips nothing and returns old equal to now
+  task automatic cfg_live_flip(output logic old, output logic now);
+    old = tb.dut.u_cmd.u_desc.u_par.live_q[0];
+    now = old;
+`ifndef VERILATOR
+    now = !old;
+    tb.dut.u_cmd.u_desc.u_par.live_q[0] = now;
+`endif
+  endtask
 
   `undef MNT_FLIP
 
