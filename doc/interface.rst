@@ -442,7 +442,7 @@ Progress bounds
 
 Two bounds make sure that a control event lost inside the engine never leaves a layer running without end.
 
-* Tile bound. The bound of a tile starts in the cycle after the feeder presents the last pixel of the tile's last pass to the array. When no verdict of that tile has been taken ``TILE_VERDICT_MAX`` = 1024 cycles later, the bound is passed. A verdict taken in the cycle in which the count reaches 1024 is in time. Only a tile that has been issued to a bank and has had no verdict has a bound. A last pixel that the feeder presents for a bank holding no such tile, for example after an upset of its bank flag, starts no bound. Like the stall bound, the tile bound is not kept while the layer is ending through the clean abort.
+* Tile bound. The bound of a tile starts in the cycle after the feeder presents the last pixel of the tile's last pass to the array. When the feeder's report of that pixel is lost or names another bank, the bound starts instead in the cycle after the array reports the end of the tile, 2N + 3 cycles after that pixel. When no verdict of that tile has been taken ``TILE_VERDICT_MAX`` = 1024 cycles after the start, the bound is passed. A verdict taken in the cycle in which the count reaches 1024 is in time. Only a tile that has been issued to a bank and has had no verdict has a bound. A last pixel or tile end reported for a bank holding no such tile, for example after an upset of its bank flag, or for the later of two issued tiles while the earlier one has no bound, starts no bound. Like the stall bound, the tile bound is not kept while the layer is ending through the clean abort.
 * Stall bound. While a layer runs and is not ending through the clean abort, the engine counts the consecutive cycles in which no pass starts, no verdict is taken, no AXI valid output or input is high and no AXI transaction is outstanding. When the count reaches ``LAYER_STALL_MAX`` = 4096, the bound is passed.
 
 A fault-free layer never passes either bound, whatever the memory latency and backpressure. When a bound is passed, the layer ends through the clean abort with code UNCORRECTABLE: ``fault_o`` rises, an error-log entry of kind TIMEOUT is appended, and the tile in question is never written. The tile is not retried. A lost control event leaves the in-flight records of the units in a state that cannot be trusted for a second attempt, and only the clean abort brings every unit back to a known idle state. Every output byte written before the end is correct.
@@ -498,7 +498,7 @@ The error log is a FIFO of 16 entries. An entry is appended for every verdict ot
      - 31:0
      - syndrome
 
-The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4. A failed output check gives the same entry with syndrome bit 6, and with pixel 0 when the failure was found after the beat entered the write buffer. When both fail in one tile, the entry has both bits and the first pixel that failed before the buffer. A failed check of the command processor's own records (a verdict for a bank whose tile is not the next to be decided, a bank state, the tile record of a bank, a retry or drain record or one of their pointers that fails its parity, a field of the validated layer configuration that fails its parity while the layer runs, copies of the loop nest or of a written-tile count that differ, or a DMA request whose address or length fails its parity at the AXI address channel) gives an entry of kind CHECKER with lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone, and ends the layer with code UNCORRECTABLE. When the record of a failed drain re-check fails its own check, this entry takes the place of the drain re-check's entry. The next tile to be decided is the oldest tile whose tile bound has started and that has had no verdict since. A verdict for a tile whose last pixel the feeder never presented, because an upset changed its flags, is therefore refused as well. The same holds for a verdict whose tile record fails its parity. A refused verdict gets no entry of its own, the CHECKER entry takes its place, and its tile is never written. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
+The lane, pixel and syndrome fields depend on the kind. CLEAN gives lane 0, pixel 0 and syndrome 0. CORRECTED gives the corrected lane and pixel and the value e. ROW_CHECK gives the lane and its row syndrome with pixel 0. COL_CHECK gives lane 0 and the pixel with its column syndrome. UNCORR gives the lowest lane with a nonzero row syndrome and the lowest pixel with a nonzero column syndrome (each 0 when there is none) and the column syndrome of that pixel, or the row syndrome of that lane when no column syndrome is nonzero. CHECKER gives lane 0, pixel 0 and a syndrome whose bits name the failed checks: bit 0 the syndrome copies differ, bit 1 the weight checks, bit 2 the activation exit sums, bit 3 the sideband or pass-tag check. One upset seen by several checks sets several bits. A failed drain re-check gives an entry of kind CHECKER of its own, with lane 0, the first pixel that failed and syndrome bit 4. A failed output check gives the same entry with syndrome bit 6, and with pixel 0 when the failure was found after the beat entered the write buffer. When both fail in one tile, the entry has both bits and the first pixel that failed before the buffer. A failed check of the command processor's own records (a verdict for a bank whose tile is not the next to be decided, a bank state, the tile record of a bank, a retry or drain record or one of their pointers that fails its parity, a field of the validated layer configuration that fails its parity while the layer runs, copies of the loop nest or of a written-tile count that differ, or a DMA request whose address or length fails its parity at the AXI address channel) gives an entry of kind CHECKER with lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone, and ends the layer with code UNCORRECTABLE. When the record of a failed drain re-check fails its own check, this entry takes the place of the drain re-check's entry. The next tile to be decided is the earliest issued tile whose tile bound has started and that has had no verdict since. A verdict for a tile whose bound has not started, because neither the feeder's report of its last pixel nor the array's end of the tile was received, is therefore refused as well. The same holds for a verdict whose tile record fails its parity. A refused verdict gets no entry of its own, the CHECKER entry takes its place, and its tile is never written. TIMEOUT gives lane 0 and pixel 0, the tile index and retry bit of the tile whose bound was passed (for the stall bound, the oldest tile issued without a verdict, or tile 0 with the retry bit clear when there is none), and syndrome bit 0 for the tile bound or bit 1 for the stall bound.
 
 Requests that meet
 ------------------
