@@ -1680,16 +1680,16 @@
     endfunction
 
     // A drain re-check failure of tile 0, timed so that the command processor holds the next
-    // verdict for one cycle while a later tile's last pass is fed. The failure comes when the
-    // last request before the failing pixel has its write response, so each layer moves it by
-    // the write response latency, corrected by the distance the layer before missed.
+    // verdict for one cycle while that tile's last pass waits for it. The failing pixel is the
+    // first of the tile's second write request, so the failure waits for the write response of
+    // the first request and moves with the write latency. The tile fed into bank 0 after tile 0
+    // waits only for the drain reads of tile 0, so its verdict does not move with the latency.
     // members, not locals, because Verilator cannot write a local that a forked block reads
     longint ovl_cycle;
     longint ovl_fault_at;
     longint ovl_hold_at;
     longint ovl_read_at;
     longint ovl_write_at;
-    longint ovl_rise_at[$];
     int ovl_pass[$];
     int ovl_hold_await;
     int ovl_start_after;
@@ -1697,21 +1697,40 @@
     int ovl_margin;
     int ovl_margin_min;
     int ovl_overlaps;
+    longint ovl_verdict_at[$];
+    int ovl_verdict_tile[$];
+    bit ovl_verdict_retry[$];
+    longint ovl_response_at;
+    longint ovl_drained_at;
+    int ovl_reads;
+    int ovl_tile_pixels;
 
     // last passes in the order they start: 1 when started with a verdict awaited, 2 when also
     // the first after the hold
     task ovl_watch();
       logic [5:0] state;
-      bit held_q;
-      int pass;
-      held_q = 0;
+      int pass, bank;
       forever begin
         @(negedge sys.clk);
         ovl_cycle++;
         state = tb.inject.overlap_state();
         if (tb.dut.out_cmd_drain_fault === 1'b1) ovl_fault_at = ovl_cycle;
-        if (state[3] && !held_q) ovl_rise_at.push_back(ovl_cycle);
-        held_q = state[3];
+
+        // verdicts, the first write response after tile 0's verdict and its last drain read
+        if (tb.dut.acc_cmd_vrd_valid === 1'b1 && tb.dut.cmd_acc_vrd_ready === 1'b1) begin
+          bank = int'(tb.dut.acc_cmd_vrd_bank);
+          ovl_verdict_at.push_back(ovl_cycle);
+          ovl_verdict_tile.push_back(fault_inj.bank_tile[bank]);
+          ovl_verdict_retry.push_back(fault_inj.bank_retry[bank]);
+        end
+        if (ovl_verdict_at.size() > 0 && ovl_response_at < 0 && axi_vif.bvalid === 1'b1 &&
+            axi_vif.bready === 1'b1)
+          ovl_response_at = ovl_cycle;
+        if (ovl_verdict_at.size() > 0 && tb.dut.out_acc_rd_en === 1'b1 &&
+            ovl_reads < ovl_tile_pixels) begin
+          ovl_reads++;
+          if (ovl_reads == ovl_tile_pixels) ovl_drained_at = ovl_cycle;
+        end
 
         if (state[3] && tb.dut.cmd_acc_vrd_ready === 1'b0) begin
           ovl_hold_at = ovl_cycle;
@@ -1750,13 +1769,32 @@
       end
     endtask
 
+    function void ovl_clear();
+      ovl_cycle = 0;
+      ovl_fault_at = -1;
+      ovl_hold_at = -1;
+      ovl_read_at = -1;
+      ovl_write_at = -1;
+      ovl_start_after = -1;
+      ovl_margin = -1;
+      ovl_pass.delete();
+      ovl_verdict_at.delete();
+      ovl_verdict_tile.delete();
+      ovl_verdict_retry.delete();
+      ovl_response_at = -1;
+      ovl_drained_at = -1;
+      ovl_reads = 0;
+    endfunction
+
     task test_fault_overlap();
       mnt_layer l;
       mnt_fault_model m;
       bit [3:0] code;
       logic [31:0] old, now;
-      int tile_pixels, overlap_min, last_pixels, pixel, prior, reads, latency, miss, best, hit_await;
+      int overlap_min, last_pixels, pixel, prior, reads, latency, hit_await, target_tile;
+      longint target;
       bit hit;
+      string seen;
       process watch;
       ovl_overlaps = 0;
       ovl_margin_min = -1;
@@ -1767,28 +1805,25 @@
       // no pass is that long, so every last pass waits for the verdict before it. At N = 32 the
       // drain of a full INT8 tile is slower than its pass, so only the second tile of a layer
       // finds a free bank early enough to overlap.
-      tile_pixels = n == 8 ? mnt_const#(8)::TILE_PIX : mnt_const#(32)::TILE_PIX;
+      ovl_tile_pixels = n == 8 ? mnt_const#(8)::TILE_PIX : mnt_const#(32)::TILE_PIX;
       overlap_min = n == 8 ? mnt_const#(8)::LAST_OVERLAP_MIN : mnt_const#(32)::LAST_OVERLAP_MIN;
-      last_pixels = (overlap_min <= tile_pixels) ? overlap_min : 5 * n;
-      hit_await = (overlap_min <= tile_pixels) ? 2 : 1;
-      pixel = tile_pixels - 16;
-      latency = 40;
+      last_pixels = (overlap_min <= ovl_tile_pixels) ? overlap_min : 5 * n;
+      hit_await = (overlap_min <= ovl_tile_pixels) ? 2 : 1;
+
+      // the first layer has a write latency long enough that the drain fault waits for the write
+      // response and not for the drain reads of tile 0
+      pixel = 16;
+      latency = 4 * ovl_tile_pixels + 64;
+      target = -1;
+      target_tile = -1;
       hit = 0;
-      for (int layer = 0; layer < 8 && !hit; layer++) begin
+      for (int layer = 0; layer < 6 && !hit; layer++) begin
         axi.timing.blat_min = latency;
         axi.timing.blat_max = latency;
-        l = fault_make(n, n, 1, 1, 0, (3 * tile_pixels + last_pixels) / n, n);
+        l = fault_make(n, n, 1, 1, 0, (3 * ovl_tile_pixels + last_pixels) / n, n);
         m = fault_model(l);
         prior = fault_inj.retry_jobs;
-        ovl_cycle = 0;
-        ovl_fault_at = -1;
-        ovl_hold_at = -1;
-        ovl_read_at = -1;
-        ovl_write_at = -1;
-        ovl_start_after = -1;
-        ovl_margin = -1;
-        ovl_rise_at.delete();
-        ovl_pass.delete();
+        ovl_clear();
         fork
           begin
             watch = process::self();
@@ -1823,59 +1858,62 @@
         mnt_report::check(m.drain_tile.size() == 0, "overlap: the drain re-check did not fail");
         fault_expect(l, 0, '{VRD_CLEAN, VRD_CLEAN}, "overlap, tile 0");
         for (int t = 1; t < m.tiles; t++) fault_expect(l, t, '{VRD_CLEAN}, "overlap");
-
-        // distance from the held cycle to the nearest verdict the latency can still reach
-        miss = 0;
-        best = -1;
-        foreach (ovl_rise_at[i]) begin
-          int d;
-          d = int'(ovl_rise_at[i] - (ovl_fault_at + 1));
-          if (latency + d < 8 || latency + d > 500 + 2 * pixel) continue;
-          if (best < 0 || (d < 0 ? -d : d) < best) begin
-            best = d < 0 ? -d : d;
-            miss = d;
-          end
-        end
         hit = ovl_hold_at >= 0 && ovl_hold_await >= 1;
+        seen = "";
+        foreach (ovl_verdict_at[i])
+          seen = {seen, $sformatf(" %0d (tile %0d%s)", ovl_verdict_at[i], ovl_verdict_tile[i],
+                                  ovl_verdict_retry[i] ? ", retry" : "")};
         mnt_report::note($sformatf(
-                         "overlap: layer %0d, pixel %0d fails, write latency %0d, drain fault at %0d, %s%s",
-                         layer, pixel, latency, ovl_fault_at,
-                         best < 0 ? "no verdict within reach" : $sformatf("verdict %0d cycles from the held cycle", miss),
-                         ovl_hold_at >= 0 ? $sformatf(", held with %0d verdicts awaited", ovl_hold_await) : ""));
+                         "overlap: layer %0d, pixel %0d fails, write latency %0d, first write response at %0d, tile 0 drained at %0d, drain fault at %0d, %s",
+                         layer, pixel, latency, ovl_response_at, ovl_drained_at, ovl_fault_at,
+                         ovl_hold_at >= 0 ? $sformatf(
+                         "verdict held at %0d with %0d verdicts awaited", ovl_hold_at,
+                         ovl_hold_await) : "no verdict held"));
+        mnt_report::note({"overlap: verdicts at", seen});
         if (ovl_hold_at >= 0 && ovl_start_after >= 0)
           mnt_report::note($sformatf(
                            "overlap: next last pass %0d cycles after the hold with %0d verdicts awaited%s",
                            ovl_start_after, ovl_start_await, ovl_margin < 0 ? "" : $sformatf(
                            ", its lane 0 snapshot written %0d cycles after the read of the one before",
                            ovl_margin)));
-        if (best < 0 && !hit) break;
+        if (hit) break;
 
-        // a long write latency holds up the drains behind it, so a large move is made with the
-        // failing pixel, about two cycles of drain per pixel
-        latency += miss;
-        while (latency > 100 && pixel >= 32) begin
-          pixel -= 16;
-          latency -= 32;
+        // The target is the first verdict of a first attempt after the drain reads of tile 0.
+        // Its cycle is taken once, and the latency then moves the drain fault by the cycles it
+        // missed the cycle before that verdict.
+        if (target < 0) begin
+          foreach (ovl_verdict_at[i])
+            if (target < 0 && ovl_verdict_tile[i] != 0 && !ovl_verdict_retry[i] &&
+                ovl_verdict_at[i] > ovl_drained_at + (ovl_fault_at - ovl_response_at) + 1) begin
+              target = ovl_verdict_at[i];
+              target_tile = ovl_verdict_tile[i];
+            end
+          if (target < 0 || ovl_fault_at < 0) break;
+          mnt_report::note($sformatf("overlap: aiming at the verdict of tile %0d at %0d", target_tile,
+                                     target));
         end
-        while (latency < 8 && pixel + 16 < tile_pixels) begin
-          pixel += 16;
-          latency += 32;
-        end
+        foreach (ovl_verdict_at[i])
+          if (ovl_verdict_tile[i] == target_tile && !ovl_verdict_retry[i] &&
+              ovl_verdict_at[i] != target)
+            mnt_report::note($sformatf("overlap: the verdict of tile %0d moved to %0d", target_tile,
+                                       ovl_verdict_at[i]));
+        latency += int'(target - 1 - ovl_fault_at);
+        if (latency < 1) break;
       end
       axi.timing = new();
       mnt_report::note($sformatf(
                        "overlap: %0d last passes started while a verdict was awaited, lane 0 snapshot written at least %0d cycles after the read of the one before",
                        ovl_overlaps, ovl_margin_min));
       mnt_report::check(hit, "overlap: no verdict held by the drain fault");
+      if (hit)
+        mnt_report::check(ovl_hold_at == ovl_fault_at + 1, $sformatf(
+                          "overlap: verdict held at %0d, the drain fault was at %0d", ovl_hold_at,
+                          ovl_fault_at));
 
       // two tiles, the second as short as a pass may be and still overlap
       if (hit_await == 2) begin
-        l = fault_make(n, n, 1, 1, 0, (tile_pixels + last_pixels) / n, n);
-        ovl_cycle = 0;
-        ovl_hold_at = -1;
-        ovl_read_at = -1;
-        ovl_write_at = -1;
-        ovl_pass.delete();
+        l = fault_make(n, n, 1, 1, 0, (ovl_tile_pixels + last_pixels) / n, n);
+        ovl_clear();
         ovl_margin_min = -1;
         fork
           begin
