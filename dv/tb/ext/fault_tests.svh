@@ -581,13 +581,6 @@
       for (int tries = 0; tries < 60; tries++) begin
         site = only >= 0 ? only : fault_site();
 
-        // upsets that end in known design failures, and bank upsets, whose effect on the tile in
-        // the other bank the model does not predict, can be left out
-        if (fault_skip_known && site inside {SITE_SIDE_VALID, SITE_SIDE_FIRST, SITE_SIDE_TILE_LAST,
-                                             SITE_SIDE_BANK})
-          continue;
-        if (fault_skip_known && site == SITE_CELL_FIRST && g == 0 && t == 0 && attempt == 0)
-          continue;
         f = fault_new(
             l,
             site,
@@ -639,13 +632,17 @@
         endcase
         if (site == SITE_SIDE_FIRST && fault_rng.percent(50)) f.pixel = 0;
 
+        // A pass-first flag lost at pixel 0 behind the head also moves the end of the tile before
+        // it in the accumulator's own sideband, which fails that tile as well while its verdict is
+        // open. The model charges the flipped tile alone, so the case can be left out.
+        if (fault_skip_known && site == SITE_SIDE_FIRST && f.pixel == 0 && f.row > n + 2) continue;
+
         // a tile_last raised at the last pixel of an earlier pass looks like the tile's end to
         // the verdict latency monitor, so it is raised after the array's outputs only
         if (site == SITE_SIDE_TILE_LAST && f.pass != m.passes - 1 && f.pixel == pixels - 1 &&
             f.row <= n + 2)
           f.row = fault_rng.range(n + 3, 2 * n + 2);
         if (!fault_inj.distinct(f)) continue;
-        if (site == SITE_SIDE_BANK && t > 0) m.drain_any.push_back(m.tile_index(g, t - 1));
         return f;
       end
       return null;
@@ -1308,9 +1305,6 @@
           FK_FLIP
       );
       fault_add(f);
-
-      // a bank upset can corrupt the tile in the other bank, which its drain re-check must find
-      if (site == SITE_SIDE_BANK) m.drain_any.push_back(tile - 1);
       fault_run(l, code);
       fault_done(f);
       fault_expect(l, tile, '{VRD_CHECKER, VRD_CLEAN}, what);
