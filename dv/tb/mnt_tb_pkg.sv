@@ -3472,6 +3472,7 @@ package mnt_tb_pkg;
 `include "ext/meet_check_tests.svh"
 `include "ext/upset_cfg_tests.svh"
 `include "ext/upset_report_tests.svh"
+`include "ext/upset_seq_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3510,6 +3511,8 @@ package mnt_tb_pkg;
         "upset_retry": test_upset_retry();
         "upset_cfg", "upset_cfg_layer": test_upset_cfg(test);
         "upset_report": test_upset_report();
+        "upset_seq": test_upset_seq();
+        "upset_mid": test_upset_mid();
         "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side", "fault_overlap": test_fault(test);
         "faultsim_patterns": test_faultsim_patterns();
         "meet_err_abort": test_meet_err_abort();
