@@ -3510,6 +3510,7 @@ package mnt_tb_pkg;
         "fault_hold_pixel", "fault_hold_bank": test_fault_hold(test);
         "upset_retry": test_upset_retry();
         "upset_cfg", "upset_cfg_layer": test_upset_cfg(test);
+        "upset_cfg_live": test_upset_cfg_live();
         "upset_report": test_upset_report();
         "upset_seq": test_upset_seq();
         "upset_mid": test_upset_mid();
