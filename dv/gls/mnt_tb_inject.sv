@@ -172,6 +172,29 @@ module mnt_tb_inject #(
     return '0;
   endfunction
 
+  task automatic seq2_count_flip(int bit_index, output logic [15:0] old, output logic [15:0] now,
+                                 output bit ok);
+    $error("gate level: no sequence count to flip");
+    old = '0;
+    now = '0;
+    ok  = 1'b0;
+  endtask
+
+  function automatic int side_mid_bank();
+    $error("gate level: no sideband line to read");
+    return -1;
+  endfunction
+
+  task automatic side_bank_mid_flip(output bit ok);
+    $error("gate level: no sideband bank to flip");
+    ok = 1'b0;
+  endtask
+
+  function automatic bit acc_bank_draining(int bank);
+    $error("gate level: no drain state to read");
+    return 1'b0;
+  endfunction
+
   task automatic skew_flip(int row, int position, int bit_index, output logic [7:0] old,
                            output logic [7:0] now);
     $error("gate level: no skew register to flip");
