@@ -41,42 +41,30 @@
       endcase
     endfunction
 
-    // the entry of a first attempt that is retried: CHECKER of the tile with lane 0, pixel 0 and
-    // a source bit, or UNCORR of the tile, with the retry bit clear
-    function bit report_entry_ok(mnt_layer l, bit [127:0] e, int tile);
-      bit [2:0] kind;
-      int g, t;
-      g = tile / l.model.tiles;
-      t = tile % l.model.tiles;
-      kind = e[32+LOG_KIND_LSB+:VRD_W];
-      if (e[15:0] != l.cfg.layer_id || e[32+:prm::LAYER_TILE_W] != tile || e[32+LOG_RETRY_BIT])
-        return 0;
-      if (kind == VRD_UNCORR) return 1;
-      return kind == VRD_CHECKER && e[96+:32] != 0 && e[LOG_CHANNEL_LSB+:13] == g * n &&
-          e[64+:prm::LAYER_PIX_W] == t * l.model.tile_pix;
-    endfunction
-
-    // One report of the last pixel of a tile's first attempt is lost or goes to the other bank.
-    // The layer must end OK with its whole image, the tile written at once or retried once, and
-    // no other tile retried.
+    // One report of the last pixel of a tile's first attempt is lost or goes to the other bank,
+    // and in every second layer that attempt also carries a fault that fails its checks. The
+    // layer must end OK with its whole image, every tile written by its first attempt and the
+    // failing one by a single clean retry.
     task upset_report_one(int kind, int index);
       mnt_layer l;
       mnt_fault_model m;
       mnt_fault_record rec;
-      mnt_verdict want;
+      mnt_fault f;
       bit [127:0] expect_log[$];
-      bit [127:0] seen;
       bit [31:0] entry[4];
       bit [31:0] v;
       bit [3:0] code;
       int tile, bank, other, owner, prior, attempts, count, dropped;
       longint report_at;
-      bit reached;
+      bit reached, failing;
       string text;
       process helper;
       l = report_layer(index);
       m = fault_model(l);
       tile = index % 4 == 3 ? m.kg * m.tiles - 1 : fault_rng.below(m.kg * m.tiles);
+      f = null;
+      if (index % 2 == 1) f = fault_failing(l, tile / m.tiles, tile % m.tiles, 0);
+      if (f != null) fault_add(f);
       prior = fault_inj.retry_jobs;
       reached = 0;
       other = OTHER_FREE;
@@ -102,12 +90,13 @@
           else if (owner == 1) other = progress.armed[1-bank] ? OTHER_ARMED : OTHER_WAITING;
           reached = 1;
           text = $sformatf(
-              "%s, tile %0d bank %0d, last pixel at cycle %0d, other bank %s",
+              "%s, tile %0d bank %0d%s, last pixel at cycle %0d, other bank %s",
               report_kind_name(
                   kind
               ),
               tile,
               bank,
+              f != null ? " with a failing fault" : "",
               report_at,
               report_other_name(
                   other
@@ -130,40 +119,24 @@
         mnt_report::check(tb.inject.tile_fed_dropped == dropped + 1, $sformatf(
                           "%s: the report of tile %0d was not dropped", l.name, tile));
 
-      // every tile but the upset's has one verdict
+      // The array's tile end arms the bound that the report left unarmed, so the verdict is
+      // taken as usual: a CLEAN tile is written at once and a failing one is retried.
+      if (f != null) fault_done(f);
+      failing = f != null && f.done && m.expect_kind(tile / m.tiles, tile % m.tiles, 0) inside {
+          VRD_UNCORR, VRD_CHECKER};
+      if (f != null && f.done && !failing)
+        mnt_report::error($sformatf("%s: the fault of tile %0d does not fail its checks: %s",
+                                    l.name, tile, f.str()));
       attempts = m.observed.exists(tile) ? m.observed[tile].size() : 0;
       if (code == CODE_OK)
         for (int t = 0; t < m.kg * m.tiles; t++) begin
           count = m.observed.exists(t) ? m.observed[t].size() : 0;
-          if (t == tile)
-            mnt_report::check(count == 1 || count == 2, $sformatf(
-                              "%s: tile %0d of the upset has %0d verdicts", l.name, t, count));
-          else
-            mnt_report::check(count == 1, $sformatf(
-                              "%s: tile %0d has %0d verdicts, only tile %0d may be retried",
-                              l.name, t, count, tile));
+          mnt_report::check(count == (t == tile && failing ? 2 : 1), $sformatf(
+                            "%s: tile %0d has %0d verdicts%s", l.name, t, count,
+                            t == tile ? ", the upset's tile" : ""));
         end
-
-      // the model's entries, and the entry of the upset tile's first attempt when it was retried
       foreach (m.history[i]) begin
         rec = m.history[i];
-        if (rec.tile == tile && rec.attempt == 0 && attempts == 2) begin
-          seen = expect_log.size() < fault_log.size() ? fault_log[expect_log.size()] : '0;
-          if (report_entry_ok(l, seen, tile)) begin
-            expect_log.push_back(seen);
-            mnt_report::note($sformatf("%s: first attempt of tile %0d logged as %s", l.name, tile,
-                                       entry_text(seen)));
-          end else begin
-            want = new();
-            want.kind = VRD_CHECKER;
-            want.lane = 0;
-            want.pixel = 0;
-            want.syndrome = 0;
-            m.log_entry(want, tile / m.tiles, tile % m.tiles, 0, entry);
-            expect_log.push_back({entry[3], entry[2], entry[1], entry[0]});
-          end
-          continue;
-        end
         if (rec.v.kind != VRD_CLEAN || rec.attempt > 0 || rec.drain) begin
           m.log_entry(rec.v, rec.tile / m.tiles, rec.tile % m.tiles, rec.attempt > 0, entry);
           expect_log.push_back({entry[3], entry[2], entry[1], entry[0]});
@@ -176,7 +149,7 @@
       record_check(l, code, expect_log, -1, prior);
       if (reached) begin
         report_other[kind][other]++;
-        if (attempts == 2) report_retried[kind]++;
+        if (attempts > 1) report_retried[kind]++;
         else report_written[kind]++;
       end
       if (code != CODE_OK) hang_next();
