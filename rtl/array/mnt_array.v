@@ -273,8 +273,11 @@ module mnt_array #(
   // and the drain re-check fails. The head decision travels in a line of its own, so the checksum
   // lane's valid never passes through the data lanes. Its bank is taken from the pass record while
   // the record is sound, because a bank bit that flips in the line behind the head would send the
-  // checksum word into the other bank, whose tile may be draining.
+  // checksum word into the other bank, whose tile may be draining. Its pass-first comes from the
+  // check point's line in the same way, because the lane ends a tile where the next pixel starts
+  // a pass, and a pass-first lost behind the head would hide the end of the tile before it.
   reg [N-1:0] head_keep_q;
+  wire chk_first;
   wire chk_bank;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -286,7 +289,7 @@ module mnt_array #(
   end
 
   assign arr_acc_ck_valid_o = side_valid[SIDE_DEPTH] && head_keep_q[N-1];
-  assign arr_acc_ck_pass_first_o = side_first[SIDE_DEPTH];
+  assign arr_acc_ck_pass_first_o = chk_first;
   assign arr_acc_ck_tile_first_o = side_tile_first[SIDE_DEPTH];
   assign arr_acc_ck_tile_last_o = side_tile_last[SIDE_DEPTH];
   assign arr_acc_ck_bank_o = chk_bank;
@@ -362,6 +365,8 @@ module mnt_array #(
       .seq_rec_o        (seq_rec),
       .head_valid_i     (side_valid[ARR_OUT_LAT]),
       .head_first_i     (side_first[ARR_OUT_LAT]),
+      .head_tile_first_i(side_tile_first[ARR_OUT_LAT]),
+      .head_tile_last_i (side_tile_last[ARR_OUT_LAT]),
       .head_bank_i      (side_bank[ARR_OUT_LAT]),
       .head_ok_o        (head_ok),
       .exit_valid_i     (side_valid[SIDE_DEPTH-1]),
@@ -381,6 +386,7 @@ module mnt_array #(
       .chk_tag_i        (side_tag[SIDE_DEPTH*2+:2]),
       .chk_next_valid_i (side_valid[SIDE_DEPTH-1]),
       .chk_next_first_i (side_first[SIDE_DEPTH-1]),
+      .chk_first_o      (chk_first),
       .chk_bank_o       (chk_bank),
       .end_valid_o      (arr_acc_end_valid_o),
       .end_bank_o       (arr_acc_end_bank_o),

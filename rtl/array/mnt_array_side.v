@@ -21,6 +21,8 @@ module mnt_array_side #(
 
     input  wire head_valid_i,
     input  wire head_first_i,
+    input  wire head_tile_first_i,
+    input  wire head_tile_last_i,
     input  wire head_bank_i,
     output wire head_ok_o,
 
@@ -42,6 +44,7 @@ module mnt_array_side #(
     input  wire [            1:0] chk_tag_i,
     input  wire                   chk_next_valid_i,
     input  wire                   chk_next_first_i,
+    output wire                   chk_first_o,
     output wire                   chk_bank_o,
 
     output wire       end_valid_o,
@@ -67,6 +70,7 @@ module mnt_array_side #(
   localparam integer REC_PAR = 6;
   localparam integer REC_BAD = 5;
   localparam integer REC_BANK = 4;
+  localparam integer REC_TILE_FIRST = 3;
   localparam integer REC_TILE_LAST = 2;
   localparam integer REC_COPY = 7;
 
@@ -183,15 +187,20 @@ module mnt_array_side #(
     end
   end
 
-  // head, a pixel reaches the accumulator only with the pass boundary and bank of its record
+  // head, a pixel reaches the accumulator only with the pass boundary, tile flags and bank of its
+  // record. A tile flag that is wrong here would start the row snapshot or clear the sums in every
+  // data lane, and the snapshot may still be owed to the tile in the other bank.
   wire head_valid = exp_valid_q[HEAD-1];
   wire head_first = exp_first_q[HEAD-1];
   wire [REC_W-1:0] head_rec = rec_q[exp_idx_q[(HEAD-1)*IDX_W+:IDX_W]];
   wire head_rec_ok = !(^head_rec[REC_PAR:0]) &&
       (head_rec[REC_STAMP-1:REC_COPY] == head_rec[REC_BANK:REC_TILE_LAST]) &&
       (head_rec[REC_W-1:REC_STAMP] == {exp_lap_q[HEAD-1], exp_idx_q[(HEAD-1)*IDX_W+:IDX_W]});
+  wire head_flags_ok = (head_tile_first_i == head_rec[REC_TILE_FIRST]) &&
+      (head_tile_last_i == head_rec[REC_TILE_LAST]);
   wire head_ok = head_valid && line_ok[HEAD-1] && head_rec_ok && (head_first_i == head_first) &&
-      (head_bank_i == head_rec[REC_BANK]) && !head_rec[REC_BAD] && feed_q[head_bank_i];
+      head_flags_ok && (head_bank_i == head_rec[REC_BANK]) && !head_rec[REC_BAD] &&
+      feed_q[head_bank_i];
   wire head_drop = head_valid_i && !head_ok;
   wire head_rec_bank = head_rec[REC_BANK];
 
@@ -234,8 +243,13 @@ module mnt_array_side #(
   // faults and the checksum lane's word go to a sound record's bank, else to the travelling bank
   wire head_trusted = line_ok[HEAD-1] && (!head_valid || head_rec_ok);
   wire head_bank = (head_trusted && head_valid) ? head_rec_bank : head_bank_i;
-  wire chk_bank = (sound && exp_valid) ? rec_bank : chk_bank_i;
+  wire chk_sound = sound && exp_valid;
+  wire chk_bank = chk_sound ? rec_bank : chk_bank_i;
 
+  // checksum lane pass-first
+  wire chk_first = chk_sound ? exp_first : chk_first_i;
+
+  assign chk_first_o = chk_first;
   assign chk_bank_o = chk_bank;
 
   always @(posedge clk_i or negedge rst_ni) begin
