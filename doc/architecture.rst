@@ -273,11 +273,13 @@ A pass that breaks one of these rules, and every later pass of a tile whose firs
 
 The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. It is a module of its own (``mnt_array_seq``) that forms its own pass start and decodes ``cmd_cfg_passes`` and ``cmd_layer_start`` by itself, because synthesis keeps the hierarchy and therefore cannot share an input gate between the two copies. A record entry is sound only when its parity holds and both copies gave it the same bank and flags, and a pass on which the copies differ is also reported as a sideband fault of both banks. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
 
-A single upset can corrupt the record or the travelling sideband, never both. A record that is not sound never lets a value through: at the output its pixels are dropped. Where the record only decides a tile end, the bank that a fault is charged to or the bank of the checksum lane's word, the travelling sideband is used in its place. Either case is reported as a sideband fault.
+A single upset can corrupt the record or the travelling sideband, never both. A record that is not sound never lets a value through: at the output its pixels are dropped. Where the record only decides a tile end, the bank that a fault is charged to or the bank and pass-first flag of the checksum lane, the travelling sideband is used in its place. Either case is reported as a sideband fault.
 
-* At the output, a pixel is presented only when its valid, pass-first flag and bank agree with a sound record, the record's drop bit is clear and the bank is fed. Any other pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault. A record whose parity holds but whose two copies differ therefore drops its pixels even when they agree with both copies. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
+* At the output, a pixel is presented only when its valid, pass-first, tile-first and tile-last flags and its bank agree with a sound record, the record's drop bit is clear and the bank is fed. Any other pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault. A record whose parity holds but whose two copies differ therefore drops its pixels even when they agree with both copies. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
+* Every pixel presented at the output carries the tile flags of its record. The data lanes take their row-sum snapshot on the tile-last flag, and the snapshot of the tile in the other bank may not have been read yet. A tile-last flag raised ahead of the output on a pass that is not the tile's last would overwrite that snapshot in every data lane and fail the other tile's row check. Such a pixel is therefore dropped and reported as a sideband fault of its own tile.
 * Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record, and every difference or parity failure is reported in the same way.
 * The checksum lane's bank (``arr_acc_ck_bank``) is the bank of the pixel's record while the record is sound, and the travelling bank otherwise. It is the bank to which the check point charges a fault of that pixel. A bank bit that flips in the line between the head and the check point is therefore reported as a sideband fault of the pixel's own tile, and the checksum word still goes into that tile's bank. Taken from the travelling sideband, the word would go into the other bank and fail the drain re-check of a tile that may already have its verdict.
+* The checksum lane's pass-first flag (``arr_acc_ck_pass_first``) is that of the second delay line while the line and the pixel's record are sound, and the travelling flag otherwise. The checksum lane marks a tile's last pixel by the pass start of the pixel after it. A pass-first flag lost between the head and the check point on pixel 0 of the pass that follows a tile's last pass would hide that tile's end from the checksum lane, and the end check would fail the tile before. With the flag taken from the line, the loss is reported only as a sideband fault of the pixel's own tile.
 * The exit totals follow the valid pixels and pass boundaries of the record, so they stay paired with the feeder's pass totals after a sideband upset.
 * The end of every tile is taken from the record. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``. While the record of the pixel or of the pixel after it is not sound, or the pixel's record holds another pass tag than the travelling sideband, the end and its bank are taken from the travelling sideband. An upset of the record and a record read through a wrong index therefore neither lose the end of a tile nor add one.
 * A parity failure of the entry write pointer is reported as a sideband fault of both banks.
@@ -322,7 +324,7 @@ Accumulator and verdict
 
 Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives.
 
-The data lanes pass the sideband (valid, pass first, tile first and last, bank and pixel) from lane to lane, one register per lane. The checksum lane does not take it from lane N − 1. It takes the sideband of the array's check point behind the checksum cell of the last row (``arr_acc_ck_*``), which carries the same pixel in the same cycle and which the array compares with its own pixel count and pass record. A wrong pixel or bank in the data lanes' chain therefore writes the data words and the checksum word to different places, and the drain re-check fails even when the syndromes, which are formed from the accumulation stream, are clean. The checksum lane's bank is that of the pass record where the record is sound, as described for the array's record.
+The data lanes pass the sideband (valid, pass first, tile first and last, bank and pixel) from lane to lane, one register per lane. The checksum lane does not take it from lane N − 1. It takes the sideband of the array's check point behind the checksum cell of the last row (``arr_acc_ck_*``), which carries the same pixel in the same cycle and which the array compares with its own pixel count and pass record. A wrong pixel or bank in the data lanes' chain therefore writes the data words and the checksum word to different places, and the drain re-check fails even when the syndromes, which are formed from the accumulation stream, are clean. The checksum lane's bank and pass-first flag are those of the array's record and line where the record is sound, as described for the array's record.
 
 The checksum lane's valid is the array's head decision carried to the check point, so the checksum lane writes exactly the pixels that the data lanes write. The ungated valid of the check point was not used, because the checksum lane would then write the pixels of a pass that the head drops, for example a stray pass into a bank that the output stage is draining, which breaks the bank ownership and fails the drain of a good tile. The decision is carried as its own delay line of ``head_ok``. A delayed copy of the presented valid would be equal to the data lanes' valid registers and would be merged with them by synthesis.
 
