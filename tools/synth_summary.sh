@@ -7,4 +7,6 @@ log=$dir.log
 grep -q "\\[FLOW-040\\]" "$log" || { echo "synthesis log has no result line"; exit 1; }
 grep "\\[FLOW-040\\]" "$log" | sed 's/^Note: \[FLOW-040\] /result: /'
 grep "\\[FLOW-046\\]" "$log" | sed 's/^Note: \[FLOW-046\] /latest path: /'
-python3 tools/cell_share.py "$dir/cells.rpt" syn/check_modules.txt mnt_top "$size"
+cells=$(grep "^Note: \\[FLOW-040\\] [0-9]* cells," "$log" | sed 's/^Note: \[FLOW-040\] \([0-9]*\) cells,.*/\1/')
+[ -n "$cells" ] || { echo "synthesis result line gives no cell count"; exit 1; }
+python3 tools/cell_share.py "$dir/cells.rpt" syn/check_modules.txt mnt_top "$size" "$cells"
