@@ -49,7 +49,8 @@ synth:
 	  echo "synthesis N=$$size"; \
 	  mkdir -p $(BUILD)/synth; $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1 || \
 	    { tail -20 $(BUILD)/synth/n$$size.log; exit 1; }; \
-	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size | tee $(BUILD)/synth/n$$size/summary.txt || exit 1; \
+	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size > $(BUILD)/synth/n$$size/summary.txt; \
+	  status=$$?; cat $(BUILD)/synth/n$$size/summary.txt; [ $$status -eq 0 ] || exit 1; \
 	done
 
 cases:
