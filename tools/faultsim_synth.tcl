@@ -1,7 +1,15 @@
-# netlist for fault simulation: gatesyn tools/faultsim_synth.tcl TOP N OUT_DIR
+# netlist for fault simulation: gatesyn tools/faultsim_synth.tcl TOP N OUT_DIR [NAME=VALUE ...]
+# N is - for a top without the parameter, such as one output lane
 set top [lindex $argv 0]
 set size [lindex $argv 1]
 set out [lindex $argv 2]
+set parameters {}
+if {$size ne "-"} {
+  lappend parameters -parameter N=$size
+}
+foreach assignment [lrange $argv 3 end] {
+  lappend parameters -parameter $assignment
+}
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib
 file mkdir $out
 
@@ -21,7 +29,7 @@ foreach line [split [read [open rtl/mnt_top.f]] "\n"] {
     lappend files $line
   }
 }
-read_rtl -top $top -include rtl/include -parameter N=$size -blackbox mnt_ram_1r1w {*}$files
+read_rtl -top $top -include rtl/include {*}$parameters -blackbox mnt_ram_1r1w {*}$files
 set_keep_hierarchy -all
 set_register_policy keep
 # equal registers stay apart, because the check logic relies on copies of its own
