@@ -415,6 +415,10 @@ The figures below were measured on the RTL as it stands by the make target named
      - 12.2 % of cells (77,934 of 636,638)
      - ≤ 8 %
      - ``make synth``, missed
+   * - mandated checks alone, N = 32 (table below)
+     - 10.5 % of cells (66,775 of 636,638)
+     - ≤ 8 %
+     - ``make synth``, missed
    * - layout of every block at N = 8 and one accumulator lane at N = 32, WC and BC
      - all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +5.1 ps (BC)
      - routed, no DRC violation, no negative slack
@@ -423,6 +427,44 @@ The figures below were measured on the RTL as it stands by the make target named
      - 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %
      - ≥ 99 %
      - ``make faultsim``
+
+The structures that the requirements mandate take 10.5 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32 on the RTL before the checks of the output path were added, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mandated structure
+     - Modules
+     - Cells
+     - Share of the block
+   * - checksum column of the array
+     - ``mnt_array_ck_cell`` (32)
+     - 13,588
+     - 2.13 %
+   * - checksum lane of the accumulator
+     - one of the 33 ``mnt_acc_lane``
+     - 528
+     - 0.08 %
+   * - row checker, 32 lanes
+     - ``mnt_rck``
+     - 15,372
+     - 2.41 %
+   * - row and column syndromes, two copies
+     - ``mnt_acc_syn`` (2)
+     - 29,382
+     - 4.62 %
+   * - input sums
+     - ``mnt_act_isum``
+     - 6,855
+     - 1.08 %
+   * - the two checksum filter builders
+     - ``mnt_wgt_filt_tree``, ``mnt_wgt_filt_chain``
+     - 1,050
+     - 0.16 %
+   * - total
+     -
+     - 66,775
+     - 10.49 %
 
 The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, the parity of the retry and drain records in ``mnt_cmd_retry`` and of the layer configuration in ``mnt_cmd_desc``, and the request parity of the DMA are not in modules of their own and are not counted.
 
