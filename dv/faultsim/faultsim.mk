@@ -13,8 +13,16 @@ FAULTSIM_XC_PICKS := 'u_side\.seq_count_q\[4\]\S*/QN/1' 'u_side\.feed_q\[1\]\S*/
 FAULTSIM_CROSSCHECK = NUMBA_CACHE_DIR=$(abspath $(1))/numba $(FAULTSIM_PY) dv/faultsim/crosscheck.py \
   --netlists $(1)/synth --traces $(1)/trace --cells dv/faultsim/asap7_cells.txt --out $(1) \
   --cycles $(FAULTSIM_XC_CYCLES) --jobs $(FAULTSIM_JOBS) $(addprefix --pick ,$(FAULTSIM_XC_PICKS))
+# one requantization lane with its checker, one run per k of the modulus 2^k - 1
+FAULTSIM_LANE_TOP ?= mnt_out_lane
+FAULTSIM_LANE_MODULI ?= 2 4 8
+FAULTSIM_LANE_VALUES ?= 3000
+FAULTSIM_LANE = NUMBA_CACHE_DIR=$(abspath $(FAULTSIM_BUILD)/lane/numba) $(FAULTSIM_PY) dv/faultsim/lane.py \
+  --synth '$(SYNTH)' --synth-script $(FAULTSIM_SYNTH_SCRIPT) --lib-dir $(FLOW_HOME)/platforms/asap7/lib \
+  --build $(FAULTSIM_BUILD)/lane --top $(FAULTSIM_LANE_TOP) --moduli '$(FAULTSIM_LANE_MODULI)' \
+  --values $(FAULTSIM_LANE_VALUES) --jobs $(FAULTSIM_JOBS)
 
-.PHONY: faultsim faultsim-sample faultsim-crosscheck
+.PHONY: faultsim faultsim-sample faultsim-crosscheck faultsim-lane
 
 $(FAULTSIM_VENV)/ready:
 	python3 -m venv $(FAULTSIM_VENV)
@@ -24,9 +32,13 @@ $(FAULTSIM_VENV)/ready:
 faultsim: $(FAULTSIM_VENV)/ready
 	$(FAULTSIM_FLOW) --build $(FAULTSIM_BUILD)/full --jobs $(FAULTSIM_JOBS) --sample $(FAULTSIM_SAMPLE)
 	$(call FAULTSIM_CROSSCHECK,$(FAULTSIM_BUILD)/full)
+	$(FAULTSIM_LANE)
 
 faultsim-sample: $(FAULTSIM_VENV)/ready
 	$(FAULTSIM_FLOW) --build $(FAULTSIM_BUILD)/sample --jobs 2 --batch 192 --sample $(FAULTSIM_CI_SAMPLE)
 
 faultsim-crosscheck: $(FAULTSIM_VENV)/ready
 	$(call FAULTSIM_CROSSCHECK,$(FAULTSIM_BUILD)/$(FAULTSIM_RUN))
+
+faultsim-lane: $(FAULTSIM_VENV)/ready
+	$(FAULTSIM_LANE)

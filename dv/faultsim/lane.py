@@ -1,0 +1,466 @@
+#!/usr/bin/env python3
+"""Stuck-at campaign of one requantization lane with its checker, on operands checked against the
+requantization model."""
+
+import argparse
+import filecmp
+import multiprocessing
+import os
+import random
+import re
+import shlex
+import subprocess
+import sys
+import time
+from collections import Counter, defaultdict
+from contextlib import nullcontext
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import engine  # noqa: E402
+import netlist  # noqa: E402
+import requant  # noqa: E402
+from run import expand, fault_list, module_paths, port_of, unpack  # noqa: E402
+
+RESET_CYCLES = 4
+SEGMENT = 500
+FLUSH = 16
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def step(name, command, log_path, timeout=None):
+    started = time.time()
+    with open(log_path, "w") as handle:
+        handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            sys.exit(f"FAIL: {name} timed out after {timeout} s, see {log_path}")
+    if result.returncode != 0:
+        with open(log_path, errors="replace") as handle:
+            sys.stdout.write("".join(handle.readlines()[-20:]))
+        sys.exit(f"FAIL: {name} exited with {result.returncode}, see {log_path}")
+    elapsed = time.time() - started
+    log(f"step {name}: {elapsed:.0f} s")
+    return elapsed
+
+
+# stimulus
+class Stimulus:
+    """Cycles of the run: the value entering the lane in each cycle (or none) and the ReLU setting."""
+
+    def __init__(self, values, seed):
+        rng = random.Random(seed + 1)
+        self.values = values
+        self.entry = []
+        self.relu = []
+        for _ in range(RESET_CYCLES):
+            self.entry.append(None)
+            self.relu.append(0)
+
+        # pixels arrive as pairs of values (the two halves), with gaps between pixels; ReLU changes
+        # only on an empty pipeline, as a layer setting does
+        for start in range(0, len(values), SEGMENT):
+            relu = (start // SEGMENT) % 2
+            for index in range(start, min(start + SEGMENT, len(values))):
+                self.entry.append(index)
+                self.relu.append(relu)
+                if index % 2 == 1:
+                    gap = rng.choice((0, 0, 0, 1, 1, 2, 3, 5))
+                    self.entry += [None] * gap
+                    self.relu += [relu] * gap
+            self.entry += [None] * FLUSH
+            self.relu += [relu] * FLUSH
+        self.cycles = len(self.entry)
+        self.cycle_of = {index: cycle for cycle, index in enumerate(self.entry) if index is not None}
+        self.expected = [requant.requantize(operands.acc, operands.bias, operands.mult, operands.shift,
+                                            self.relu[self.cycle_of[index]])
+                         for index, operands in enumerate(values)]
+        self.seed = seed
+
+
+def drive_lane(stimulus):
+    """Ports of mnt_out_lane, cycle by cycle. Operand ports carry random words between values, so a
+    stage that loads when it should hold takes a wrong value."""
+    ports = defaultdict(list)
+    filler = random.Random(stimulus.seed + 2)
+    stages = 9
+    for cycle in range(stimulus.cycles):
+        index = stimulus.entry[cycle]
+        enables = 0
+        for stage in range(stages):
+            back = cycle - stage
+            if back >= 0 and stimulus.entry[back] is not None:
+                enables |= 1 << stage
+        ports["stage_en_i"].append(enables)
+        ports["relu_i"].append(stimulus.relu[cycle])
+        if index is None:
+            operands = (filler.getrandbits(32), filler.getrandbits(32), filler.getrandbits(32),
+                        filler.getrandbits(6))
+        else:
+            value = stimulus.values[index]
+            operands = (value.acc, value.bias, value.mult, value.shift)
+        for name, word, width in zip(("acc_i", "bias_i", "mult_i", "shift_i"), operands, (32, 32, 32, 6)):
+            ports[name].append(word & ((1 << width) - 1))
+    return ports
+
+
+class Harness:
+    """How a top is driven and observed: its modulus parameter, the output byte and the check flag
+    with their cycles after a value enters."""
+
+    def __init__(self, drive, byte, byte_latency, flag=None, flag_latency=None, modulus=None):
+        self.drive = drive
+        self.byte = byte
+        self.byte_latency = byte_latency
+        self.flag = flag
+        self.flag_latency = flag_latency
+        self.modulus = modulus
+
+
+HARNESSES = {
+    "mnt_out_lane": Harness(drive_lane, "byte_o", 9),
+}
+
+
+def input_matrix(part, ports, cycles):
+    matrix = np.zeros((cycles, len(part.pi_names)), dtype=np.uint8)
+    for index, name in enumerate(part.pi_names):
+        port, bit = port_of(name)
+        if port == "clk_i":
+            continue
+        if port not in ports:
+            raise SystemExit(f"FAIL: input {port} of {part.name} is not driven by the harness")
+        matrix[:, index] = [(value >> bit) & 1 for value in ports[port]]
+    return matrix
+
+
+# where a fault sits: the registers and ports before and after its cell
+def register_name(node):
+    name = node.name if node.kind in ("input", "output") else node.name.split("$")[0]
+    return re.sub(r"\[\d+\]", "", name)
+
+
+class Cones:
+    """Registers and ports that reach a line, and those that it reaches, without crossing a register."""
+
+    def __init__(self, circuit):
+        self.circuit = circuit
+        self.memo = {}
+
+    def ends(self, line, forward):
+        key = (line.index, forward)
+        if key in self.memo:
+            return self.memo[key]
+        node = line.reader if forward else line.driver
+        if node.kind in ("input", "output") or "dff" in node.kind.lower():
+            found = frozenset((register_name(node),))
+        else:
+            found = frozenset()
+            for other in (node.outs if forward else node.ins):
+                if other is not None:
+                    found |= self.ends(other, forward)
+        self.memo[key] = found
+        return found
+
+    def place(self, fault, line):
+        node = self.circuit.cells.get(fault.cell)
+        if node is not None and "dff" in node.kind.lower():
+            if fault.pin.startswith("Q"):
+                before, after = {register_name(node)}, self.ends(line, True)
+            else:
+                before, after = self.ends(line, False), {register_name(node)}
+        else:
+            before, after = self.ends(line, False), self.ends(line, True)
+        return " ".join(sorted(before)), " ".join(sorted(after))
+
+
+# fault simulation of one batch
+STATE = {}
+
+
+def simulate_batch(batch):
+    part = STATE["part"]
+    faults = STATE["faults"]
+    matrix = STATE["matrix"]
+    events = STATE["events"]
+    golden = STATE["golden"]
+    byte_bits = STATE["byte_bits"]
+    flag_bit = STATE["flag_bit"]
+    slots = len(batch)
+    words = (slots + 63) // 64
+
+    sites = {}
+    for slot, index in enumerate(batch):
+        fault = faults[index]
+        entry = sites.setdefault(fault.key, [fault.sites, np.full(words, engine.ALL, dtype=np.uint64),
+                                             np.zeros(words, dtype=np.uint64)])
+        word, bit = divmod(slot, 64)
+        if fault.value == 0:
+            entry[1][word] &= ~(np.uint64(1) << np.uint64(bit))
+        else:
+            entry[2][word] |= np.uint64(1) << np.uint64(bit)
+    machine = engine.Machine(part, words)
+    machine.set_faults([(site, and_mask, or_mask) for site_list, and_mask, or_mask in sites.values()
+                        for site in site_list])
+
+    wrong = np.zeros(slots, dtype=np.int32)
+    flagged_wrong = np.zeros(slots, dtype=np.int32)
+    false_flags = np.zeros(slots, dtype=np.int32)
+    first_wrong = np.full(slots, -1, dtype=np.int32)
+    first_flagged = np.zeros(slots, dtype=np.int8)
+    first_missed = np.full(slots, -1, dtype=np.int32)
+    missed_byte = np.zeros(slots, dtype=np.int32)
+    pending = {}
+    for cycle in range(matrix.shape[0]):
+        out = machine.step(expand(matrix[cycle], words))
+        for kind, index in events.get(cycle, ()):
+            if kind == "byte":
+                bits = out[byte_bits]
+                reference = golden[index]
+                value = np.zeros(slots, dtype=np.int32)
+                for position, row in enumerate(bits):
+                    value |= unpack(row)[:slots].astype(np.int32) << position
+                record = pending.setdefault(index, {})
+                record["wrong"] = (value != reference).astype(np.int8)
+                record["byte"] = value
+            else:
+                record = pending.setdefault(index, {})
+                record["flag"] = unpack(out[flag_bit])[:slots]
+            if len(record) < (3 if flag_bit is not None else 2):
+                continue
+            del pending[index]
+            differs = record["wrong"]
+            raised = record.get("flag", np.zeros(slots, dtype=np.int8))
+            wrong += differs
+            flagged_wrong += differs & raised
+            false_flags += raised & (1 - differs)
+            new = (differs == 1) & (first_wrong < 0)
+            first_wrong[new] = index
+            first_flagged[new] = raised[new]
+            missed = (differs == 1) & (raised == 0) & (first_missed < 0)
+            first_missed[missed] = index
+            missed_byte[missed] = record["byte"][missed]
+    if pending:
+        raise SystemExit(f"FAIL: {len(pending)} values were not observed within the run")
+    return batch, wrong, flagged_wrong, false_flags, first_wrong, first_flagged, first_missed, missed_byte
+
+
+def campaign(args, modulus, harness, stimulus, folder):
+    started = time.time()
+    os.makedirs(folder, exist_ok=True)
+    netlists = os.path.join(folder, "synth")
+    parameters = [f"{harness.modulus}={modulus}"] if harness.modulus else []
+    synth_time = step(f"synthesis of {args.top}" + (f" with k = {modulus}" if parameters else ""),
+                      shlex.split(args.synth) + [args.synth_script, args.top, "-", netlists] + parameters,
+                      os.path.join(folder, "synth.log"), timeout=1800)
+
+    circuit, rams, pins = netlist.load(os.path.join(netlists, f"{args.top}.v"), args.cells)
+    if rams:
+        raise SystemExit(f"FAIL: {args.top} holds memories, which this campaign does not model")
+    part = engine.Part(args.top, circuit, rams, pins)
+    paths = module_paths(os.path.join(netlists, f"{args.top}_hier.v"), args.top)
+    faults = fault_list(part, paths)
+    cells = len({pin[0] for pin in pins})
+    log(f"{args.top}: {cells} cells, {len(pins)} cell pins, {len(part.codes)} operations, "
+        f"{len(part.flop_nodes)} flip-flops, {len(faults)} faults")
+
+    ports = harness.drive(stimulus)
+    matrix = input_matrix(part, ports, stimulus.cycles)
+    byte_bits = part.port_bits("out", harness.byte)
+    if len(byte_bits) != 8:
+        raise SystemExit(f"FAIL: {args.top} has no 8-bit output {harness.byte}")
+    flag_bit = None
+    if harness.flag:
+        found = part.port_bits("out", harness.flag)
+        if len(found) != 1:
+            raise SystemExit(f"FAIL: {args.top} has no 1-bit output {harness.flag}")
+        flag_bit = found[0]
+    events = defaultdict(list)
+    for index, cycle in stimulus.cycle_of.items():
+        events[cycle + harness.byte_latency].append(("byte", index))
+        if flag_bit is not None:
+            events[cycle + harness.flag_latency].append(("flag", index))
+    if max(events) >= stimulus.cycles:
+        raise SystemExit("FAIL: the run ends before the last value leaves the lane")
+
+    # the fault-free netlist must give the model's byte and no flag for every value
+    machine = engine.Machine(part, 1)
+    golden = np.zeros(len(stimulus.values), dtype=np.int32)
+    bad_bytes = []
+    raised = []
+    for cycle in range(stimulus.cycles):
+        out = machine.step(expand(matrix[cycle], 1))
+        for kind, index in events.get(cycle, ()):
+            if kind == "byte":
+                value = sum(int(out[bit, 0] & np.uint64(1)) << position for position, bit in enumerate(byte_bits))
+                golden[index] = value
+                if value != stimulus.expected[index]:
+                    bad_bytes.append((index, value))
+            elif out[flag_bit, 0] & np.uint64(1):
+                raised.append(index)
+    problems = []
+    for index, value in bad_bytes[:10]:
+        operands = stimulus.values[index]
+        log(f"  value {index} ({operands.kind}): acc {operands.acc} bias {operands.bias} mult {operands.mult} "
+            f"shift {operands.shift} relu {stimulus.relu[stimulus.cycle_of[index]]}: model "
+            f"{stimulus.expected[index]:#04x}, netlist {value:#04x}")
+    if bad_bytes:
+        problems.append(f"the fault-free netlist differs from the model on {len(bad_bytes)} values")
+    if raised:
+        problems.append(f"the fault-free netlist raises the flag on {len(raised)} values, the first {raised[0]}")
+    if problems:
+        for problem in problems:
+            log(f"FAIL: {problem}")
+        sys.exit(1)
+    log(f"fault-free run: {len(stimulus.values)} values in {stimulus.cycles} cycles, every byte equals the model"
+        + (", no flag" if flag_bit is not None else ""))
+
+    chosen = sorted(range(len(faults)), key=lambda index: faults[index].key)
+    batches = [chosen[start:start + args.batch] for start in range(0, len(chosen), args.batch)]
+    STATE.update(part=part, faults=faults, matrix=matrix, events=events, golden=golden, byte_bits=byte_bits,
+                 flag_bit=flag_bit)
+    sim_started = time.time()
+    results = {}
+    context = multiprocessing.get_context("fork")
+    with context.Pool(args.jobs) if args.jobs > 1 else nullcontext() as pool:
+        runs = pool.imap_unordered(simulate_batch, batches) if pool else map(simulate_batch, batches)
+        for done, (batch, *figures) in enumerate(runs, 1):
+            for slot, index in enumerate(batch):
+                results[index] = tuple(int(figure[slot]) for figure in figures)
+            log(f"  batch {done}/{len(batches)}, {time.time() - sim_started:.0f} s")
+    sim_time = time.time() - sim_started
+
+    # figures
+    changing = [index for index in chosen if results[index][0]]
+    flagged = [index for index in changing if results[index][1] == results[index][0]]
+    first = [index for index in changing if results[index][4]]
+    missed = [index for index in changing if results[index][1] < results[index][0]]
+    alarms = [index for index in chosen if results[index][2]]
+    alarms_only = [index for index in alarms if not results[index][0]]
+    share = 100.0 * len(flagged) / len(changing) if changing else 0.0
+    first_share = 100.0 * len(first) / len(changing) if changing else 0.0
+    lines = [
+        f"netlist: {args.top}" + (f" with k = {modulus} (m = {(1 << modulus) - 1})" if parameters else
+                                  ", no checker"),
+        f"cells: {cells}, cell pins: {len(pins)}, flip-flops: {len(part.flop_nodes)}",
+        f"stimulus: {len(stimulus.values)} values in {stimulus.cycles} cycles, seed {args.seed}, "
+        + ", ".join(f"{count} {kind}" for kind, count in sorted(Counter(v.kind for v in stimulus.values).items())),
+        f"faults in the list: {len(faults)}",
+        f"faults that change a byte: {len(changing)}",
+        f"flagged at every wrong byte: {len(flagged)} ({share:.2f} %)",
+        f"flagged at the first wrong byte: {len(first)} ({first_share:.2f} %)",
+        f"faults with a wrong byte left unflagged: {len(missed)}",
+        f"faults that raise the flag on a right byte: {len(alarms)}, {len(alarms_only)} of them change no byte",
+        f"time: synthesis {synth_time:.0f} s, fault simulation {sim_time:.0f} s on {args.jobs} processes, "
+        f"{time.time() - started:.0f} s in all",
+    ]
+
+    # undetected faults by the registers before and after them
+    sys.setrecursionlimit(max(sys.getrecursionlimit(), 100000))
+    cones = Cones(circuit)
+    line_of = {(pin[0], pin[1]): pin[4] for pin in pins}
+    classes = defaultdict(list)
+    for index in missed:
+        fault = faults[index]
+        classes[(fault.instance or args.top,) + cones.place(fault, line_of[(fault.cell, fault.pin)])].append(index)
+    lines.append(f"undetected classes: {len(classes)}")
+    for (instance, before, after), members in sorted(classes.items(), key=lambda item: -len(item[1])):
+        lines.append(f"  {instance}: {len(members)} faults, from {before or '-'} to {after or '-'}")
+        for index in members[:4]:
+            fault = faults[index]
+            count, flagged_count, _, value_index, _, missed_index, missed_value = results[index]
+            operands = stimulus.values[missed_index]
+            lines.append(f"    {fault.cell}/{fault.pin} stuck-at-{fault.value} net {fault.net or '-'}: "
+                         f"{count} wrong bytes, {flagged_count} flagged; first unflagged value {missed_index} "
+                         f"({operands.kind}, acc {operands.acc} bias {operands.bias} mult {operands.mult} "
+                         f"shift {operands.shift} relu {stimulus.relu[stimulus.cycle_of[missed_index]]}) "
+                         f"gives {missed_value:#04x} for {stimulus.expected[missed_index]:#04x}")
+        if len(members) > 4:
+            lines.append(f"    and {len(members) - 4} more")
+
+    # faults that change no byte, which the stimulus does not reach or no input can reach
+    quiet = defaultdict(int)
+    for index in chosen:
+        if not results[index][0]:
+            fault = faults[index]
+            quiet[(fault.instance or args.top,) + cones.place(fault, line_of[(fault.cell, fault.pin)])] += 1
+    lines.append(f"faults that change no byte: {len(chosen) - len(changing)} in {len(quiet)} classes")
+    for (instance, before, after), count in sorted(quiet.items(), key=lambda item: -item[1]):
+        lines.append(f"  {instance}: {count} faults, from {before or '-'} to {after or '-'}")
+    report = "\n".join(lines) + "\n"
+    with open(os.path.join(folder, "report.txt"), "w") as handle:
+        handle.write(report)
+    with open(os.path.join(folder, "faults.tsv"), "w") as handle:
+        handle.write("module\tinstance\tcell\tpin\tnet\tvalue\twrong_bytes\tflagged\tfalse_flags\t"
+                     "first_flagged\n")
+        for index in chosen:
+            fault = faults[index]
+            count, flagged_count, alarm_count, _, first_raised, _, _ = results[index]
+            handle.write(f"{fault.module}\t{fault.instance}\t{fault.cell}\t{fault.pin}\t{fault.net}\t{fault.value}\t"
+                         f"{count}\t{flagged_count}\t{alarm_count}\t{first_raised}\n")
+    print(report, end="", flush=True)
+    return {"modulus": modulus if parameters else None, "faults": len(faults), "changing": len(changing),
+            "flagged": len(flagged), "first": len(first), "alarms": len(alarms),
+            "seconds": time.time() - started, "cells": cells}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--synth", required=True, help="synthesis command")
+    parser.add_argument("--synth-script", required=True)
+    parser.add_argument("--lib-dir", required=True)
+    parser.add_argument("--top", default="mnt_out_lane")
+    parser.add_argument("--moduli", default="2 4 8", help="k of each run, the modulus is 2^k - 1")
+    parser.add_argument("--values", type=int, default=3000)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--batch", type=int, default=1024)
+    args = parser.parse_args()
+    if args.top not in HARNESSES:
+        sys.exit(f"FAIL: no harness for {args.top}, only for {' '.join(sorted(HARNESSES))}")
+    harness = HARNESSES[args.top]
+    os.makedirs(args.build, exist_ok=True)
+    started = time.time()
+
+    # the committed cell table must be what the Liberty files give
+    args.cells = os.path.join(HERE, "asap7_cells.txt")
+    fresh = os.path.join(args.build, "asap7_cells.txt")
+    step("cell table", [sys.executable, os.path.join(HERE, "make_cells.py"), "--lib-dir", args.lib_dir,
+                        "--out", fresh], os.path.join(args.build, "cells.log"))
+    if not filecmp.cmp(args.cells, fresh, shallow=False):
+        sys.exit(f"FAIL: {args.cells} differs from the table made from the Liberty files ({fresh})")
+
+    stimulus = Stimulus(requant.patterns(args.values, args.seed), args.seed)
+    moduli = [int(word) for word in args.moduli.split()] if harness.modulus else [None]
+    summary = []
+    for modulus in moduli:
+        folder = os.path.join(args.build, f"k{modulus}" if modulus else "plain")
+        summary.append(campaign(args, modulus, harness, stimulus, folder))
+
+    lines = ["k\tm\tcells\tfaults\tchange a byte\tflagged at every wrong byte\tshare\tfirst wrong byte flagged\t"
+             "seconds"]
+    for row in summary:
+        share = 100.0 * row["flagged"] / row["changing"] if row["changing"] else 0.0
+        first = 100.0 * row["first"] / row["changing"] if row["changing"] else 0.0
+        modulus = row["modulus"]
+        lines.append(f"{modulus or '-'}\t{(1 << modulus) - 1 if modulus else '-'}\t{row['cells']}\t{row['faults']}\t"
+                     f"{row['changing']}\t{row['flagged']}\t{share:.2f} %\t{first:.2f} %\t{row['seconds']:.0f}")
+    table = "\n".join(lines) + "\n"
+    with open(os.path.join(args.build, "summary.tsv"), "w") as handle:
+        handle.write(table)
+    log(table.rstrip())
+    log(f"step lane campaign: {time.time() - started:.0f} s")
+    if not all(row["changing"] for row in summary):
+        sys.exit("FAIL: a run has no fault that changes a byte")
+
+
+if __name__ == "__main__":
+    main()
