@@ -25,6 +25,7 @@ import requant  # noqa: E402
 from run import expand, fault_list, module_paths, port_of, unpack  # noqa: E402
 
 RESET_CYCLES = 4
+QUARTER_HIGH = 1
 SEGMENT = 500
 FLUSH = 16
 
@@ -111,21 +112,66 @@ def drive_lane(stimulus):
     return ports
 
 
+def residue(value, k):
+    """value modulo 2^k - 1, as the lane check forms it from the bits of the value."""
+    return value % ((1 << k) - 1)
+
+
+def drive_checked_lane(stimulus, k):
+    """Ports of mnt_out_qlane: those of the lane, the operand codes formed as the output stage forms
+    them (the residue of the value plus the residue of its tag), the tag and the pixel's lowest bit."""
+    ports = drive_lane(stimulus)
+    rng = random.Random(stimulus.seed + 3)
+    modulus = (1 << k) - 1
+    kgroup = 0
+    for cycle in range(stimulus.cycles):
+        index = stimulus.entry[cycle]
+        if index is None:
+            for name in ("acc_code_i", "bias_code_i", "mult_code_i", "shift_code_i"):
+                ports[name].append(rng.getrandbits(k))
+            ports["tag_i"].append(rng.getrandbits(4))
+            ports["pixel_i"].append(rng.getrandbits(1))
+            continue
+        pixel, half = divmod(index, 2)
+        if pixel % 16 == 0 and half == 0:
+            kgroup = rng.getrandbits(2)
+        tag = (kgroup << 2) | (half << 1) | QUARTER_HIGH
+        acc_tag = tag & 3
+        operands = [ports[name][cycle] for name in ("acc_i", "bias_i", "mult_i", "shift_i")]
+        ports["acc_code_i"].append((residue(operands[0], k) + residue(acc_tag, k)) % modulus)
+        for name, word in zip(("bias_code_i", "mult_code_i", "shift_code_i"), operands[1:]):
+            ports[name].append((residue(word, k) + residue(tag, k)) % modulus)
+        ports["tag_i"].append(tag)
+        ports["pixel_i"].append(pixel & 1)
+    return ports
+
+
+def checked_lane_id(index):
+    """{pixel, half} of a value, which the output stage compares with a count of its own."""
+    pixel, half = divmod(index, 2)
+    return ((pixel & 1) << 1) | half
+
+
 class Harness:
     """How a top is driven and observed: its modulus parameter, the output byte and the check flag
     with their cycles after a value enters."""
 
-    def __init__(self, drive, byte, byte_latency, flag=None, flag_latency=None, modulus=None):
+    def __init__(self, drive, byte, byte_latency, flag=None, flag_latency=None, modulus=None, ident=None,
+                 ident_of=None):
         self.drive = drive
         self.byte = byte
         self.byte_latency = byte_latency
         self.flag = flag
         self.flag_latency = flag_latency
         self.modulus = modulus
+        self.ident = ident
+        self.ident_of = ident_of
 
 
 HARNESSES = {
-    "mnt_out_lane": Harness(drive_lane, "byte_o", 9),
+    "mnt_out_lane": Harness(lambda stimulus, k: drive_lane(stimulus), "byte_o", 9),
+    "mnt_out_qlane": Harness(drive_checked_lane, "byte_o", 9, flag="bad_o", flag_latency=9, modulus="K",
+                             ident="id_o", ident_of=checked_lane_id),
 }
 
 
@@ -193,6 +239,8 @@ def simulate_batch(batch):
     golden = STATE["golden"]
     byte_bits = STATE["byte_bits"]
     flag_bit = STATE["flag_bit"]
+    ident_bits = STATE["ident_bits"]
+    idents = STATE["idents"]
     slots = len(batch)
     words = (slots + 63) // 64
 
@@ -212,6 +260,7 @@ def simulate_batch(batch):
 
     wrong = np.zeros(slots, dtype=np.int32)
     flagged_wrong = np.zeros(slots, dtype=np.int32)
+    raised_wrong = np.zeros(slots, dtype=np.int32)
     false_flags = np.zeros(slots, dtype=np.int32)
     first_wrong = np.full(slots, -1, dtype=np.int32)
     first_flagged = np.zeros(slots, dtype=np.int8)
@@ -232,14 +281,21 @@ def simulate_batch(batch):
                 record["byte"] = value
             else:
                 record = pending.setdefault(index, {})
-                record["flag"] = unpack(out[flag_bit])[:slots]
-            if len(record) < (3 if flag_bit is not None else 2):
+                record["raised"] = unpack(out[flag_bit])[:slots]
+                record["flag"] = record["raised"].copy()
+                if ident_bits:
+                    ident = np.zeros(slots, dtype=np.int32)
+                    for position, bit in enumerate(ident_bits):
+                        ident |= unpack(out[bit])[:slots].astype(np.int32) << position
+                    record["flag"] |= (ident != idents[index]).astype(np.int8)
+            if len(record) < (4 if flag_bit is not None else 2):
                 continue
             del pending[index]
             differs = record["wrong"]
             raised = record.get("flag", np.zeros(slots, dtype=np.int8))
             wrong += differs
             flagged_wrong += differs & raised
+            raised_wrong += differs & record.get("raised", np.zeros(slots, dtype=np.int8))
             false_flags += raised & (1 - differs)
             new = (differs == 1) & (first_wrong < 0)
             first_wrong[new] = index
@@ -249,7 +305,8 @@ def simulate_batch(batch):
             missed_byte[missed] = record["byte"][missed]
     if pending:
         raise SystemExit(f"FAIL: {len(pending)} values were not observed within the run")
-    return batch, wrong, flagged_wrong, false_flags, first_wrong, first_flagged, first_missed, missed_byte
+    return (batch, wrong, flagged_wrong, false_flags, first_wrong, first_flagged, first_missed, missed_byte,
+            raised_wrong)
 
 
 def campaign(args, modulus, harness, stimulus, folder):
@@ -271,7 +328,7 @@ def campaign(args, modulus, harness, stimulus, folder):
     log(f"{args.top}: {cells} cells, {len(pins)} cell pins, {len(part.codes)} operations, "
         f"{len(part.flop_nodes)} flip-flops, {len(faults)} faults")
 
-    ports = harness.drive(stimulus)
+    ports = harness.drive(stimulus, modulus)
     matrix = input_matrix(part, ports, stimulus.cycles)
     byte_bits = part.port_bits("out", harness.byte)
     if len(byte_bits) != 8:
@@ -282,6 +339,13 @@ def campaign(args, modulus, harness, stimulus, folder):
         if len(found) != 1:
             raise SystemExit(f"FAIL: {args.top} has no 1-bit output {harness.flag}")
         flag_bit = found[0]
+    ident_bits = []
+    idents = None
+    if harness.ident:
+        ident_bits = part.port_bits("out", harness.ident)
+        if not ident_bits:
+            raise SystemExit(f"FAIL: {args.top} has no output {harness.ident}")
+        idents = np.array([harness.ident_of(index) for index in range(len(stimulus.values))], dtype=np.int32)
     events = defaultdict(list)
     for index, cycle in stimulus.cycle_of.items():
         events[cycle + harness.byte_latency].append(("byte", index))
@@ -303,8 +367,10 @@ def campaign(args, modulus, harness, stimulus, folder):
                 golden[index] = value
                 if value != stimulus.expected[index]:
                     bad_bytes.append((index, value))
-            elif out[flag_bit, 0] & np.uint64(1):
-                raised.append(index)
+            else:
+                ident = sum(int(out[bit, 0] & np.uint64(1)) << position for position, bit in enumerate(ident_bits))
+                if out[flag_bit, 0] & np.uint64(1) or (ident_bits and ident != idents[index]):
+                    raised.append(index)
     problems = []
     for index, value in bad_bytes[:10]:
         operands = stimulus.values[index]
@@ -314,7 +380,8 @@ def campaign(args, modulus, harness, stimulus, folder):
     if bad_bytes:
         problems.append(f"the fault-free netlist differs from the model on {len(bad_bytes)} values")
     if raised:
-        problems.append(f"the fault-free netlist raises the flag on {len(raised)} values, the first {raised[0]}")
+        problems.append(f"the fault-free netlist raises the flag or gives a wrong id on {len(raised)} values, "
+                        f"the first {raised[0]}")
     if problems:
         for problem in problems:
             log(f"FAIL: {problem}")
@@ -325,7 +392,7 @@ def campaign(args, modulus, harness, stimulus, folder):
     chosen = sorted(range(len(faults)), key=lambda index: faults[index].key)
     batches = [chosen[start:start + args.batch] for start in range(0, len(chosen), args.batch)]
     STATE.update(part=part, faults=faults, matrix=matrix, events=events, golden=golden, byte_bits=byte_bits,
-                 flag_bit=flag_bit)
+                 flag_bit=flag_bit, ident_bits=ident_bits, idents=idents)
     sim_started = time.time()
     results = {}
     context = multiprocessing.get_context("fork")
@@ -342,6 +409,7 @@ def campaign(args, modulus, harness, stimulus, folder):
     flagged = [index for index in changing if results[index][1] == results[index][0]]
     first = [index for index in changing if results[index][4]]
     missed = [index for index in changing if results[index][1] < results[index][0]]
+    by_flag = [index for index in changing if results[index][7] == results[index][0]]
     alarms = [index for index in chosen if results[index][2]]
     alarms_only = [index for index in alarms if not results[index][0]]
     share = 100.0 * len(flagged) / len(changing) if changing else 0.0
@@ -356,6 +424,7 @@ def campaign(args, modulus, harness, stimulus, folder):
         f"faults that change a byte: {len(changing)}",
         f"flagged at every wrong byte: {len(flagged)} ({share:.2f} %)",
         f"flagged at the first wrong byte: {len(first)} ({first_share:.2f} %)",
+        f"flagged at every wrong byte by {harness.flag or 'the flag'} alone, without the id compare: {len(by_flag)}",
         f"faults with a wrong byte left unflagged: {len(missed)}",
         f"faults that raise the flag on a right byte: {len(alarms)}, {len(alarms_only)} of them change no byte",
         f"time: synthesis {synth_time:.0f} s, fault simulation {sim_time:.0f} s on {args.jobs} processes, "
@@ -375,7 +444,7 @@ def campaign(args, modulus, harness, stimulus, folder):
         lines.append(f"  {instance}: {len(members)} faults, from {before or '-'} to {after or '-'}")
         for index in members[:4]:
             fault = faults[index]
-            count, flagged_count, _, value_index, _, missed_index, missed_value = results[index]
+            count, flagged_count, _, _, _, missed_index, missed_value, _ = results[index]
             operands = stimulus.values[missed_index]
             lines.append(f"    {fault.cell}/{fault.pin} stuck-at-{fault.value} net {fault.net or '-'}: "
                          f"{count} wrong bytes, {flagged_count} flagged; first unflagged value {missed_index} "
@@ -399,12 +468,12 @@ def campaign(args, modulus, harness, stimulus, folder):
         handle.write(report)
     with open(os.path.join(folder, "faults.tsv"), "w") as handle:
         handle.write("module\tinstance\tcell\tpin\tnet\tvalue\twrong_bytes\tflagged\tfalse_flags\t"
-                     "first_flagged\n")
+                     "first_flagged\tflag_alone\n")
         for index in chosen:
             fault = faults[index]
-            count, flagged_count, alarm_count, _, first_raised, _, _ = results[index]
+            count, flagged_count, alarm_count, _, first_raised, _, _, raised_count = results[index]
             handle.write(f"{fault.module}\t{fault.instance}\t{fault.cell}\t{fault.pin}\t{fault.net}\t{fault.value}\t"
-                         f"{count}\t{flagged_count}\t{alarm_count}\t{first_raised}\n")
+                         f"{count}\t{flagged_count}\t{alarm_count}\t{first_raised}\t{raised_count}\n")
     print(report, end="", flush=True)
     return {"modulus": modulus if parameters else None, "faults": len(faults), "changing": len(changing),
             "flagged": len(flagged), "first": len(first), "alarms": len(alarms),
