@@ -309,6 +309,49 @@ def simulate_batch(batch):
             raised_wrong)
 
 
+def register_bits(part):
+    """Register name and bit of every flip-flop, from cell names such as u_lane.fine_s8[12]$_DFFE_PP_."""
+    found = []
+    for node in part.flop_nodes:
+        match = re.match(r"^(.*?)(?:\[(\d+)\])?$", node.name.split("$")[0])
+        found.append((match.group(1), int(match.group(2) or 0)))
+    return found
+
+
+def trace_picks(part, faults, picked, results, stimulus, matrix):
+    """For each picked fault, the register bits that differ from the fault-free run while its first
+    unflagged value passes through the lane. The bits are given as a mask, because a flip-flop whose
+    cell has only an inverted output may hold the complement of its register."""
+    names = register_bits(part)
+    for index in picked:
+        fault = faults[index]
+        value = results[index][5]
+        log(f"{fault.cell}/{fault.pin} stuck-at-{fault.value}: "
+            + ("no unflagged value" if value < 0 else f"first unflagged value {value}"))
+        if value < 0:
+            continue
+        entry = stimulus.cycle_of[value]
+        reference = engine.Machine(part, 1)
+        machine = engine.Machine(part, 1)
+        and_mask = np.array([engine.ALL if fault.value else np.uint64(0)], dtype=np.uint64)
+        or_mask = np.array([engine.ALL if fault.value else np.uint64(0)], dtype=np.uint64)
+        machine.set_faults([(site, and_mask, or_mask) for site in fault.sites])
+        for cycle in range(entry + 10):
+            reference.step(expand(matrix[cycle], 1))
+            machine.step(expand(matrix[cycle], 1))
+            if cycle < entry:
+                continue
+            good = defaultdict(int)
+            bad = defaultdict(int)
+            for flop, (name, bit) in enumerate(names):
+                good[name] |= int(reference.state[flop, 0] & np.uint64(1)) << bit
+                bad[name] |= int(machine.state[flop, 0] & np.uint64(1)) << bit
+            differ = [name for name in good if good[name] != bad[name]]
+            if differ:
+                log(f"  after cycle {cycle - entry} of the value: "
+                    + ", ".join(f"{name} bits {good[name] ^ bad[name]:#x}" for name in sorted(differ)))
+
+
 def campaign(args, modulus, harness, stimulus, folder):
     started = time.time()
     os.makedirs(folder, exist_ok=True)
@@ -390,6 +433,11 @@ def campaign(args, modulus, harness, stimulus, folder):
         + (", no flag" if flag_bit is not None else ""))
 
     chosen = sorted(range(len(faults)), key=lambda index: faults[index].key)
+    if args.pick:
+        pattern = re.compile(args.pick)
+        chosen = [index for index in chosen
+                  if pattern.search(f"{faults[index].cell}/{faults[index].pin}/{faults[index].value}")]
+        log(f"{len(chosen)} faults picked")
     batches = [chosen[start:start + args.batch] for start in range(0, len(chosen), args.batch)]
     STATE.update(part=part, faults=faults, matrix=matrix, events=events, golden=golden, byte_bits=byte_bits,
                  flag_bit=flag_bit, ident_bits=ident_bits, idents=idents)
@@ -403,6 +451,9 @@ def campaign(args, modulus, harness, stimulus, folder):
                 results[index] = tuple(int(figure[slot]) for figure in figures)
             log(f"  batch {done}/{len(batches)}, {time.time() - sim_started:.0f} s")
     sim_time = time.time() - sim_started
+    if args.pick:
+        trace_picks(part, faults, chosen, results, stimulus, matrix)
+        return None
 
     # figures
     changing = [index for index in chosen if results[index][0]]
@@ -410,6 +461,7 @@ def campaign(args, modulus, harness, stimulus, folder):
     first = [index for index in changing if results[index][4]]
     missed = [index for index in changing if results[index][1] < results[index][0]]
     by_flag = [index for index in changing if results[index][7] == results[index][0]]
+    never = [index for index in changing if results[index][1] == 0]
     alarms = [index for index in chosen if results[index][2]]
     alarms_only = [index for index in alarms if not results[index][0]]
     share = 100.0 * len(flagged) / len(changing) if changing else 0.0
@@ -426,6 +478,7 @@ def campaign(args, modulus, harness, stimulus, folder):
         f"flagged at the first wrong byte: {len(first)} ({first_share:.2f} %)",
         f"flagged at every wrong byte by {harness.flag or 'the flag'} alone, without the id compare: {len(by_flag)}",
         f"faults with a wrong byte left unflagged: {len(missed)}",
+        f"faults never flagged at any of their wrong bytes: {len(never)}",
         f"faults that raise the flag on a right byte: {len(alarms)}, {len(alarms_only)} of them change no byte",
         f"time: synthesis {synth_time:.0f} s, fault simulation {sim_time:.0f} s on {args.jobs} processes, "
         f"{time.time() - started:.0f} s in all",
@@ -476,7 +529,7 @@ def campaign(args, modulus, harness, stimulus, folder):
                          f"{count}\t{flagged_count}\t{alarm_count}\t{first_raised}\t{raised_count}\n")
     print(report, end="", flush=True)
     return {"modulus": modulus if parameters else None, "faults": len(faults), "changing": len(changing),
-            "flagged": len(flagged), "first": len(first), "alarms": len(alarms),
+            "flagged": len(flagged), "first": len(first), "alarms": len(alarms), "never": len(never),
             "seconds": time.time() - started, "cells": cells}
 
 
@@ -492,6 +545,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--batch", type=int, default=1024)
+    parser.add_argument("--pick", default="", help="regular expression on CELL/PIN/VALUE: those faults alone, "
+                        "with the registers that differ at the first unflagged value")
     args = parser.parse_args()
     if args.top not in HARNESSES:
         sys.exit(f"FAIL: no harness for {args.top}, only for {' '.join(sorted(HARNESSES))}")
@@ -512,16 +567,22 @@ def main():
     summary = []
     for modulus in moduli:
         folder = os.path.join(args.build, f"k{modulus}" if modulus else "plain")
-        summary.append(campaign(args, modulus, harness, stimulus, folder))
+        row = campaign(args, modulus, harness, stimulus, folder)
+        if row is None:
+            continue
+        summary.append(row)
+    if args.pick:
+        return
 
     lines = ["k\tm\tcells\tfaults\tchange a byte\tflagged at every wrong byte\tshare\tfirst wrong byte flagged\t"
-             "seconds"]
+             "never flagged\tseconds"]
     for row in summary:
         share = 100.0 * row["flagged"] / row["changing"] if row["changing"] else 0.0
         first = 100.0 * row["first"] / row["changing"] if row["changing"] else 0.0
         modulus = row["modulus"]
         lines.append(f"{modulus or '-'}\t{(1 << modulus) - 1 if modulus else '-'}\t{row['cells']}\t{row['faults']}\t"
-                     f"{row['changing']}\t{row['flagged']}\t{share:.2f} %\t{first:.2f} %\t{row['seconds']:.0f}")
+                     f"{row['changing']}\t{row['flagged']}\t{share:.2f} %\t{first:.2f} %\t{row['never']}\t"
+                     f"{row['seconds']:.0f}")
     table = "\n".join(lines) + "\n"
     with open(os.path.join(args.build, "summary.tsv"), "w") as handle:
         handle.write(table)
