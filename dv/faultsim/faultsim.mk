@@ -14,7 +14,7 @@ FAULTSIM_CROSSCHECK = NUMBA_CACHE_DIR=$(abspath $(1))/numba $(FAULTSIM_PY) dv/fa
   --netlists $(1)/synth --traces $(1)/trace --cells dv/faultsim/asap7_cells.txt --out $(1) \
   --cycles $(FAULTSIM_XC_CYCLES) --jobs $(FAULTSIM_JOBS) $(addprefix --pick ,$(FAULTSIM_XC_PICKS))
 # one requantization lane with its checker, one run per k of the modulus 2^k - 1
-FAULTSIM_LANE_TOP ?= mnt_out_lane
+FAULTSIM_LANE_TOP ?= mnt_out_qlane
 FAULTSIM_LANE_MODULI ?= 2 4 8
 FAULTSIM_LANE_VALUES ?= 3000
 FAULTSIM_LANE = NUMBA_CACHE_DIR=$(abspath $(FAULTSIM_BUILD)/lane/numba) $(FAULTSIM_PY) dv/faultsim/lane.py \
