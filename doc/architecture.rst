@@ -493,6 +493,10 @@ The figures below were measured on the RTL as it stands by the make target named
      - 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %
      - ≥ 99 %
      - ``make faultsim``
+   * - stuck-at faults of one requantization lane with its check that change a byte and are flagged at every wrong byte, k = 2, 4 and 8
+     - 93.28 %, 95.42 % and 97.09 % (98.17 %, 99.26 % and 99.54 % at the first wrong byte), with 23, 12 and 7 faults never flagged
+     - none set
+     - ``make faultsim-lane``
 
 The structures that the requirements mandate take 10.5 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32 on the RTL before the checks of the output path were added, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
 
@@ -540,3 +544,5 @@ Stuck-at faults
 The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,303 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
 
 Of the 27 faults in the sample that change an output and are not flagged, 26 lie in the first copy of the array's pass-sequence check and its pass record (``mnt_array_side``), on the pass count and its parity, the record pointer and the gates that form the pass start and the entry write. They lose tile ends, so later tiles of their bank get no verdict. The last is a buffer of the accumulator whose fault stops every verdict. For 18 of the 27 the first tile they change is flagged and for the other 9 it gets no verdict, so the engine ends the layer with ``fault_o`` at that tile, by the retry or by the tile bound. No fault of the sample gives its first changed tile a CLEAN verdict. Earlier runs showed a pixel-index bit of the first accumulator lane and the drain bank select writing wrong data with CLEAN verdicts, which the checksum lane's own sideband and bank select now catch, and 45 escapes in the pass-sequence check, which the second copy of the check in its own module and the check of the record index reduced to the 26 above.
+
+One requantization lane with its residue check (``mnt_out_qlane``) is synthesized alone for each modulus m = 2^k − 1 of the output checks, and every pin fault is simulated on 3,000 operand sets whose bytes a model of the requantization gives. A fault is flagged when the check fails at every value whose byte it changes. Of the faults that change a byte, 93.28 %, 95.42 % and 97.09 % are flagged for k = 2, 4 and 8, and 98.17 %, 99.26 % and 99.54 % are flagged at their first wrong byte. The rest are faults of the lane whose error is a multiple of m at some values, mostly in the partial products of the multiplier, and faults of the lane's stage enables, which escape where the old and new residues agree. 17, 12 and 7 faults of the coarse and fine shifter are never flagged, because a stuck select or sign fill changes a whole run of 4, 8, 16 or 32 bits of the quotient, an error of (2^j − 1) · 2^i, which m = 2^k − 1 divides whenever k divides j. They write wrong bytes without a flag. At k = 2 six multiplier faults are never flagged as well. The flow and the classes are given in the fault simulation notes.
