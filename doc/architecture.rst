@@ -536,7 +536,7 @@ The structures that the requirements mandate take 10.5 % of the cells on their o
      - 66,775
      - 10.49 %
 
-The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, the parity of the retry and drain records in ``mnt_cmd_retry`` and of the layer configuration in ``mnt_cmd_desc``, and the request parity of the DMA are not in modules of their own and are not counted.
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. A listed module inside another listed module is counted at its own share, and a listed module that synthesis does not keep under ``mnt_top``, for example because its outputs drive nothing, fails the count. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, the parity of the retry and drain records in ``mnt_cmd_retry`` and of the layer configuration in ``mnt_cmd_desc``, and the request parity of the DMA are not in modules of their own and are not counted.
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~
