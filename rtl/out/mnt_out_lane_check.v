@@ -115,6 +115,10 @@ module mnt_out_lane_check #(
   reg round_q[7:8];
   reg [FINE_W-1:0] amount_q[7:8];
 
+  // coarse shift amount and sign of u, for the sign run of the quotient
+  reg [SHIFT_W-FINE_W-1:0] coarse_q[7:8];
+  reg sign_q[7:8];
+
   // expected byte
   reg [OUT_W-1:0] byte_s9;
 
@@ -233,6 +237,21 @@ module mnt_out_lane_check #(
       quotient_part, rem_res_q[8]
   ) != prod_res_q[8]) || (fine_i[0] != round_q[8]);
 
+  // q[63-sh] and every bit above it are copies of the sign of u. A stuck select or sign fill in
+  // the shifter sets or clears a whole run of these bits, an error of (2^j - 1) * 2^i that the
+  // residue cannot see, so the run is compared with the sign through a mask of its own.
+  wire [SHIFT_W-1:0] shift_q8 = {coarse_q[8], amount_q[8]};
+  wire [PROD_W-1:0] sign_mask;
+  assign sign_mask[PROD_W-1] = 1'b1;
+  generate
+    for (i = 0; i < PROD_W - 1; i = i + 1) begin : g_sign_mask
+      localparam integer BELOW = PROD_W - 2 - i;
+      assign sign_mask[i] = (shift_q8 > BELOW[SHIFT_W-1:0]);
+    end
+  endgenerate
+
+  wire sign_bad = |((quotient ^ {PROD_W{sign_q[8]}}) & sign_mask);
+
   // saturation decided again from the whole quotient
   wire above = ($signed(quotient) > 64'sd127) || ((quotient == 64'd127) && fine_i[0]);
   wire below = $signed(quotient) < -64'sd128;
@@ -287,6 +306,8 @@ module mnt_out_lane_check #(
       rem_res_q[7]  <= rem_res;
       round_q[7]    <= round_bit;
       amount_q[7]   <= shift_i[FINE_W-1:0];
+      coarse_q[7]   <= shift_i[SHIFT_W-1:FINE_W];
+      sign_q[7]     <= product_i[PROD_W-1];
       id_q[7]       <= id_q[6];
       bad_q[7]      <= bad_q[6] || product_bad;
     end
@@ -295,13 +316,15 @@ module mnt_out_lane_check #(
       rem_res_q[8]  <= rem_res_q[7];
       round_q[8]    <= round_q[7];
       amount_q[8]   <= amount_q[7];
+      coarse_q[8]   <= coarse_q[7];
+      sign_q[8]     <= sign_q[7];
       id_q[8]       <= id_q[7];
       bad_q[8]      <= bad_q[7] || amount_bad;
     end
     if (stage_en_i[8]) begin
       byte_s9  <= byte_expected;
       id_q[9]  <= id_q[8];
-      bad_q[9] <= bad_q[8] || quotient_bad;
+      bad_q[9] <= bad_q[8] || quotient_bad || sign_bad;
     end
   end
 
