@@ -349,7 +349,7 @@ The command processor treats a drain fault like a failing verdict of that tile. 
 Output checks
 ~~~~~~~~~~~~~
 
-Every value that leaves the drain re-check is checked again on its way to the write buffer, with residue codes carried beside the datapath. A code is the residue modulo m = 2^K − 1 with K = ``OUT_RES_K`` from the parameter file, 4 in this version (m = 15), and 2 or 8 are allowed. Because K divides 16, the weights 2^16, 2^32 and 2^64 are all 1 modulo m. The residue of a 32-bit or 64-bit word is therefore the sum of its K-bit chunks, the sign bit of a two's-complement value weighs −1, and multiplying by 2^sh rotates a residue by sh mod K. ``mnt_out_residue`` adds the chunks in 3:2 levels whose carry out of the top bit wraps to bit 0 and ends with one K-bit addition with end-around carry. A single wrong bit changes a value by a power of two, which is never a multiple of m, so every single-bit error of a checked register is seen. K = 4 is kept until the stuck-at coverage of one lane with its check (``mnt_out_qlane``) has been measured.
+Every value that leaves the drain re-check is checked again on its way to the write buffer, with residue codes carried beside the datapath. A code is the residue modulo m = 2^K − 1 with K = ``OUT_RES_K`` from the parameter file, 4 in this version (m = 15), and 2 or 8 are allowed. Because K divides 16, the weights 2^16, 2^32 and 2^64 are all 1 modulo m. The residue of a 32-bit or 64-bit word is therefore the sum of its K-bit chunks, the sign bit of a two's-complement value weighs −1, and multiplying by 2^sh rotates a residue by sh mod K. ``mnt_out_residue`` adds the chunks in 3:2 levels whose carry out of the top bit wraps to bit 0 and ends with one K-bit addition with end-around carry. A single wrong bit changes a value by a power of two, which is never a multiple of m, so every single-bit error of a checked register is seen. K = 4 was chosen by the stuck-at coverage of one lane with its check (``mnt_out_qlane``), given under Stuck-at faults. It is the smallest K at which no fault of the lane was left that writes wrong bytes and is never flagged, and K = 8 costs 711 more cells per lane for a small gain.
 
 The codes start where each value enters the output stage.
 
@@ -393,12 +393,12 @@ Each requantization lane is checked by ``mnt_out_lane_check``, which runs beside
      - equal to the low three bits of the checked shift
    * - 8
      - ``fine_s8``
-     - r(q) · 2^sh + r(rem) = r(u), with rem masked from ``prod_s6``, and the round bit equal to bit sh − 1 of u
+     - r(q) · 2^sh + r(rem) = r(u), with rem masked from ``prod_s6``, the round bit equal to bit sh − 1 of u, and bits 63 − sh to 63 of q equal to the sign of u
    * - 9
      - ``byte_s9``
      - equal to the byte decided again from the whole quotient and the round bit
 
-The wrapped value t is taken from the 33-bit sum, so its residue is derived from bits that the stage 2 check has already covered. The saturation and ReLU decision of stage 9 is made by comparisons of the 64-bit quotient in the check module, apart from the datapath's decision on the quotient's upper bits. The check also carries the pixel's lowest bit and the half beside the residues, with the lane's own stage enables, so a stage that keeps the value of the half before it or loses one is seen where the value leaves the lane.
+The sign run of q is compared because a stuck select or sign fill in the shifter sets or clears a whole run of 4, 8, 16 or 32 bits, an error of (2^j − 1) · 2^i that m divides whenever K divides j. The mask of the run is decoded in the check from the checked shift amount, and the sign is taken from ``prod_s6``, both carried in registers of the check. The wrapped value t is taken from the 33-bit sum, so its residue is derived from bits that the stage 2 check has already covered. The saturation and ReLU decision of stage 9 is made by comparisons of the 64-bit quotient in the check module, apart from the datapath's decision on the quotient's upper bits. The check also carries the pixel's lowest bit and the half beside the residues, with the lane's own stage enables, so a stage that keeps the value of the half before it or loses one is seen where the value leaves the lane.
 
 ``mnt_out_beat_check`` takes every half of an INT8 pixel at the lane output and every raw word in the raw word register. For an INT8 half, every lane must report no failure and hold the expected pixel bit and the half that the sideband names, and the sideband's live mask, request-last, tile-last and half flag must match the parity carried from the walk and the emission position. A high half must follow a low half. For a raw word, the residue of each of its N/4 words must match the captured code less the quarter that the emission position names, the four strobes of each lane must be equal and match the quarter's live parity, and the end and last flags must agree with the quarter and the flag parity. The expected pixel bit, and for raw beats the quarter, come from a position count kept in the check module. It advances with every beat and restarts after the last pixel of a tile, so a lost, repeated or misplaced beat fails the rest of its own tile and the next tile starts clean.
 
@@ -409,6 +409,7 @@ The checks have these limits.
 * Two or more wrong bits whose sum is a multiple of m are not seen, so a stuck-at fault inside the arithmetic can pass at some values and is seen at a later one.
 * An error on a multiplier operand inside the multiplier is not seen by the product check when the other operand's residue is 0, one value in m. The operand registers themselves are checked at stage 2.
 * A shift amount inside the coarse or fine shifter that is off by a multiple of K changes q by a power of 2^K, which keeps the residue when the bits it skips have residue 0. The fine amount register is compared as it is, the shifter's internal selects are not.
+* A run of bits set or cleared below bit 63 − sh of q is seen only by the residue. Such a run lies in the sign copies of q when u is small (a stuck gate of the coarse shift sets bits 23 to 54 of q at u = 1 and sh = 8), and it is missed at the values where its error is a multiple of m.
 * With K = 2 the tag weights 4 and 8 are 1 and 2 modulo 3, so some confusions of buffer and k-group carry equal tags. A parameter left from an earlier layer whose k-group is equal modulo 4 carries a matching tag at any K.
 * The code protects the beat from the lane output on. The write buffer and the DMA's write data register check it.
 
@@ -494,7 +495,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 99 %
      - ``make faultsim``
    * - stuck-at faults of one requantization lane with its check that change a byte and are flagged at every wrong byte, k = 2, 4 and 8
-     - 93.28 %, 95.42 % and 97.09 % (98.17 %, 99.26 % and 99.54 % at the first wrong byte), with 23, 12 and 7 faults never flagged
+     - 93.54 %, 95.52 % and 97.37 % (98.32 %, 99.30 % and 99.60 % at the first wrong byte), with 3, 0 and 0 faults never flagged
      - none set
      - ``make faultsim-lane``
 
@@ -545,4 +546,30 @@ The array and the accumulator unit of the N = 8 build are synthesized apart, wit
 
 Of the 27 faults in the sample that change an output and are not flagged, 26 lie in the first copy of the array's pass-sequence check and its pass record (``mnt_array_side``), on the pass count and its parity, the record pointer and the gates that form the pass start and the entry write. They lose tile ends, so later tiles of their bank get no verdict. The last is a buffer of the accumulator whose fault stops every verdict. For 18 of the 27 the first tile they change is flagged and for the other 9 it gets no verdict, so the engine ends the layer with ``fault_o`` at that tile, by the retry or by the tile bound. No fault of the sample gives its first changed tile a CLEAN verdict. Earlier runs showed a pixel-index bit of the first accumulator lane and the drain bank select writing wrong data with CLEAN verdicts, which the checksum lane's own sideband and bank select now catch, and 45 escapes in the pass-sequence check, which the second copy of the check in its own module and the check of the record index reduced to the 26 above.
 
-One requantization lane with its residue check (``mnt_out_qlane``) is synthesized alone for each modulus m = 2^k − 1 of the output checks, and every pin fault is simulated on 3,000 operand sets whose bytes a model of the requantization gives. A fault is flagged when the check fails at every value whose byte it changes. Of the faults that change a byte, 93.28 %, 95.42 % and 97.09 % are flagged for k = 2, 4 and 8, and 98.17 %, 99.26 % and 99.54 % are flagged at their first wrong byte. The rest are faults of the lane whose error is a multiple of m at some values, mostly in the partial products of the multiplier, and faults of the lane's stage enables, which escape where the old and new residues agree. 17, 12 and 7 faults of the coarse and fine shifter are never flagged, because a stuck select or sign fill changes a whole run of 4, 8, 16 or 32 bits of the quotient, an error of (2^j − 1) · 2^i, which m = 2^k − 1 divides whenever k divides j. They write wrong bytes without a flag. At k = 2 six multiplier faults are never flagged as well. The flow and the classes are given in the fault simulation notes.
+One requantization lane with its residue check (``mnt_out_qlane``) is synthesized alone for each modulus m = 2^k − 1 of the output checks, and every pin fault is simulated on 3,000 operand sets whose bytes a model of the requantization gives. A fault is flagged when the check fails at every value whose byte it changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k (m)
+     - Cells, lane and check
+     - Flagged at every wrong byte
+     - Flagged at the first wrong byte
+     - Never flagged
+   * - 2 (3)
+     - 5,544 (4,373 and 1,171)
+     - 93.54 %
+     - 98.32 %
+     - 3
+   * - 4 (15)
+     - 5,953 (4,362 and 1,591)
+     - 95.52 %
+     - 99.30 %
+     - 0
+   * - 8 (255)
+     - 6,664 (4,409 and 2,255)
+     - 97.37 %
+     - 99.60 %
+     - 0
+
+Every fault that is not flagged at all of its wrong bytes lies in the lane and gives an error that is a multiple of m at some values. They are in the partial products of the multiplier (2,013, 1,387 and 837 faults), the shifter (26, 21 and 3) and the lane's stage enables (30, 26 and 6), whose faults escape where the old and new residues agree. The three faults never flagged at k = 2 are in the multiplier. Before the sign run of q was compared, 17, 12 and 7 faults of the shifter were never flagged, because a stuck select or sign fill changed a whole run of the quotient's sign copies. K = 4 is kept, because k = 8 adds 711 cells to each lane, about 11,400 for the 16 lanes at N = 32, for 1.85 points at every wrong byte and 0.30 at the first, and the check share is already over its budget. The flow and the classes are given in the fault simulation notes.
