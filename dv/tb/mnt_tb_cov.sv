@@ -127,6 +127,12 @@ module mnt_tb_cov #(
     cp_channel: coverpoint write {bins read = {0}; bins write = {1};}
   endgroup
 
+  // error-log entries of a failed output check, as software reads them
+  covergroup cg_out_check with function sample (bit second, bit first_pixel);
+    cp_attempt: coverpoint second {bins first = {0}; bins retry = {1};}
+    cp_pixel: coverpoint first_pixel {bins first = {1}; bins later = {0};}
+  endgroup
+
   cg_layer layer_cov = new;
   cg_verdict verdict_cov = new;
   cg_retry retry_cov = new;
@@ -139,6 +145,7 @@ module mnt_tb_cov #(
   cg_backpressure backpressure_cov = new;
   cg_interleave interleave_cov = new;
   cg_split split_cov = new;
+  cg_out_check out_check_cov = new;
 
   bit in_reset;
   bit reset_pending;
@@ -153,6 +160,8 @@ module mnt_tb_cov #(
   bit [15:0] burst_open;
   bit [31:0] page_end[2][16];
   int page_beats[2][16];
+  bit [31:0] log_entry1;
+  bit [31:0] log_entry2;
 
   function automatic bit reg_at(bit [11:0] addr, bit [11:0] offset);
     return addr[11:2] == offset[11:2];
@@ -232,6 +241,11 @@ module mnt_tb_cov #(
           last_lstat = apb.prdata;
         end
         if (!apb.pwrite && reg_at(apb.paddr, REG_IRQ_STATUS)) irq_cov.sample(apb.prdata[3:0]);
+        if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY1)) log_entry1 = apb.prdata;
+        if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY2)) log_entry2 = apb.prdata;
+        if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY3) && apb.prdata[CHK_SRC_OUTPUT] &&
+            log_entry1[LOG_KIND_LSB+:VRD_W] == VRD_CHECKER)
+          out_check_cov.sample(log_entry1[LOG_RETRY_BIT], log_entry2 % TILE_PIX == 0);
       end
 
       // bus

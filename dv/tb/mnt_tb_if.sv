@@ -72,6 +72,7 @@ interface mnt_probe_if (
   logic        irq;
   logic        fault;
   logic        fault_allowed;
+  logic        w_upset;
 
   // layer configuration
   logic        layer_start;

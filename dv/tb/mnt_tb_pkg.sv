@@ -1504,6 +1504,19 @@ package mnt_tb_pkg;
     bit [31:0] upset_addr;
     int upset_bursts;
 
+    // Output-check upsets. A failed beat may be sent with every strobe low, and the first beat
+    // taken after mark_from is kept in mark_beat. When mark_loose is set that beat may carry
+    // wrong bytes and strobes, because its write data register was flipped on the bus.
+    bit zero_ok;
+    mnt_axi_beat zero_beats[$];
+    bit mark_armed;
+    bit mark_loose;
+    tb_time mark_from;
+    mnt_axi_beat mark_beat;
+    int mark_wrong;
+    bit [31:0] mark_stray[$];
+    tb_time beat_last[bit [31:0]];
+
     function new(int n, mnt_mem mem, mnt_axi_mem axi);
       this.n   = n;
       this.mem = mem;
@@ -1703,6 +1716,7 @@ package mnt_tb_pkg;
       bit [31:0] want;
       string diff;
       int wrong;
+      bit loose;
       a = beat.addr;
       if (upset_armed && beat.burst.addr == upset_addr) return;
       if (!out_owner.exists(a)) begin
@@ -1715,13 +1729,28 @@ package mnt_tb_pkg;
       l.beats++;
       l.t_last = beat.t;
       want = l.model.beat_strb[a];
-      if (beat.strb != want)
+      loose = 0;
+      if (mark_armed && mark_beat == null && beat.t >= mark_from) begin
+        mark_beat = beat;
+        loose = mark_loose;
+      end
+      if (beat.strb == 0 && want != 0 && zero_ok) begin
+        zero_beats.push_back(beat);
+        return;
+      end
+      if (beat.strb != want && !loose)
         l.fail($sformatf("beat %h (%s): strobe %h, expected %h", a, where(l, a), beat.strb, want));
+      if (!is_err(beat.burst.resp)) beat_last[a] = beat.t;
       wrong = 0;
       diff  = "";
       for (int i = 0; i < n; i++) begin
-        if (!beat.strb[i] || !l.model.exp_byte.exists(a + i)) continue;
-        if (beat.data[8*i+:8] != l.model.exp_byte[a+i]) begin
+        if (!beat.strb[i]) continue;
+        if (!l.model.exp_byte.exists(a + i)) begin
+          if (loose) mark_stray.push_back(a + i);
+          continue;
+        end
+        if (beat.data[8*i+:8] != l.model.exp_byte[a+i] && loose) mark_wrong++;
+        else if (beat.data[8*i+:8] != l.model.exp_byte[a+i]) begin
           wrong++;
           if (wrong <= 4)
             diff = {
@@ -2972,6 +3001,7 @@ package mnt_tb_pkg;
 `include "ext/perf_classes.svh"
 `include "ext/hang_classes.svh"
 `include "ext/meet_classes.svh"
+`include "ext/out_classes.svh"
 
   class mnt_tests extends mnt_env;
 

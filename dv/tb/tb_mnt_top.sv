@@ -154,9 +154,10 @@ module tb;
       {axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst}
   ))
   else $error("AW dropped or changed before AWREADY");
+  // except where a test flips the write data register while the beat waits
   a_w_stable :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
-      running && axi.wvalid && !axi.wready |=> !running || axi.wvalid &&
+      running && axi.wvalid && !axi.wready && !probe.w_upset |=> !running || axi.wvalid &&
       $stable(
       {wdata, wstrb, axi.wlast}
   ))
@@ -193,6 +194,7 @@ module tb;
   initial begin
     sys.rst_n = 1'b1;
     probe.fault_allowed = 1'b0;
+    probe.w_upset = 1'b0;
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 20_000_000;

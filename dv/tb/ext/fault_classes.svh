@@ -170,6 +170,10 @@
     int drain_any[$];
     tb_time period;
 
+    // the output-check tests predict every failure after the drain themselves, so the drain
+    // fault port is not sampled for their layers
+    bit drain_port_off;
+
     function new(mnt_layer_cfg cfg);
       super.new(cfg);
     endfunction
@@ -196,6 +200,30 @@
       rec.v.pixel = pixel;
       rec.v.syndrome = 32'h1 << CHK_SRC_DRAIN;
       record(rec);
+    endfunction
+
+    // A failed output check of one attempt, logged after that attempt's verdict. The pixel is
+    // the first one that failed before the write buffer, or 0 for a failure found after it.
+    function void out_fault(int tile, int attempt, int pixel, bit [31:0] syndrome);
+      mnt_fault_record rec;
+      int at;
+      rec = new();
+      rec.tile = tile;
+      rec.attempt = attempt;
+      rec.drain = 1;
+      rec.t = $time;
+      rec.v = new();
+      rec.v.kind = VRD_CHECKER;
+      rec.v.lane = 0;
+      rec.v.pixel = pixel;
+      rec.v.syndrome = syndrome;
+      at = history.size();
+      for (int i = history.size() - 1; i >= 0; i--)
+      if (!history[i].drain && history[i].tile == tile && history[i].attempt == attempt) begin
+        at = i + 1;
+        break;
+      end
+      history.insert(at, rec);
     endfunction
 
     function mnt_fault_effect effect(int tile, int attempt);
@@ -1065,6 +1093,7 @@
       if (tb.dut.out_cmd_drain_fault !== 1'b1 || cur == null) return;
       pixel = int'(tb.dut.out_cmd_drain_fault_pixel);
       if (!$cast(m, cur.model)) return;
+      if (m.drain_port_off) return;
       if (m.drain_tile.size() == 0 && m.drain_any.size() != 0) begin
         m.drain_fault(m.drain_any.pop_front(), pixel);
         return;
