@@ -41,6 +41,8 @@ DEPOSIT_TESTS = (
     "+TEST=hang_record", "+TEST=upset_feed", "+TEST=upset_wgt", "+TEST=upset_wgt_req", "+TEST=upset_cmd", "+TEST=upset_dma",
     "+TEST=upset_skew", "+TEST=upset_done", "+TEST=upset_burst", "+TEST=upset_retry", "+TEST=upset_cfg",
     "+TEST=upset_cfg_layer", "+TEST=fault_hold_pixel", "+TEST=fault_hold_bank", "+TEST=meet_bus_check",
+    "+TEST=upset_out_param", "+TEST=upset_out_lane", "+TEST=upset_out_buf", "+TEST=upset_out_wreg",
+    "+TEST=upset_out_force", "+TEST=upset_out_meet", "+TEST=upset_out_flags", "+TEST=upset_out_abort",
 )
 
 

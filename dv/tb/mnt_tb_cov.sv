@@ -243,7 +243,7 @@ module mnt_tb_cov #(
         if (!apb.pwrite && reg_at(apb.paddr, REG_IRQ_STATUS)) irq_cov.sample(apb.prdata[3:0]);
         if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY1)) log_entry1 = apb.prdata;
         if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY2)) log_entry2 = apb.prdata;
-        if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY3) && apb.prdata[CHK_SRC_OUTPUT] &&
+        if (!apb.pwrite && reg_at(apb.paddr, REG_LOG_ENTRY3) && apb.prdata[OUT_SYNDROME_BIT] &&
             log_entry1[LOG_KIND_LSB+:VRD_W] == VRD_CHECKER)
           out_check_cov.sample(log_entry1[LOG_RETRY_BIT], log_entry2 % TILE_PIX == 0);
       end

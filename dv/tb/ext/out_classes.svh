@@ -7,14 +7,22 @@
   localparam int OSITE_WREG = 5;
   localparam int OSITE_FORCE = 6;
   localparam int OSITES = 7;
-  localparam int CHK_SRC_OUTPUT = 6;
+  localparam int OUT_SYNDROME_BIT = 6;
 
   function automatic string out_site_name(int site, int field);
     case (site)
       OSITE_PARAM: return field == 0 ? "bias" : field == 1 ? "multiplier" : "shift";
-      OSITE_LANE: return $sformatf("lane stage %0d", field);
+      OSITE_LANE:
+      return field > 10 ? $sformatf("lane check stage %0d", field - 10) :
+          $sformatf("lane stage %0d", field);
       OSITE_RAW: return "RAW word";
-      OSITE_META: return field == 0 ? "beat strobe" : field == 1 ? "beat last" : "beat half";
+      OSITE_META:
+      case (field)
+        0: return "beat strobe";
+        1: return "beat last";
+        2: return "beat half";
+        default: return "beat tile last";
+      endcase
       OSITE_BUF:
       case (field)
         0: return "buffer data";
@@ -48,15 +56,16 @@
     bit bank_open[2];
     int drain_tile_q[$];
     int drain_group_q[$];
+    int drain_attempt_q[$];
     longint drain_at_q[$];
 
-    // the tile whose pixels were last read from a bank, the highest pixel read in its attempt,
-    // and the run of reads no more than two cycles apart
+    // first cycle of the clean abort in the layer, or -1
+    longint abort_at;
+
+    // the tile whose pixels were last read from a bank and the highest pixel read in its attempt
     int read_tile;
     int read_attempt;
     int read_pixel;
-    longint read_last;
-    int read_run;
 
     // highest pixel of each tile's current attempt seen on the bus with a strobe
     int bus_pixel[int];
@@ -82,12 +91,12 @@
       bank_open = '{0, 0};
       drain_tile_q.delete();
       drain_group_q.delete();
+      drain_attempt_q.delete();
       drain_at_q.delete();
+      abort_at = -1;
       read_tile = -1;
       read_attempt = -1;
       read_pixel = -1;
-      read_last = -1000;
-      read_run = 0;
       bus_pixel.delete();
       w_tile.delete();
       w_attempt.delete();
@@ -130,7 +139,6 @@
 
     function void sample();
       int tile, b, pixel;
-      bit read;
       if (vif.layer_start === 1'b1) begin
         cur = sb.cur;
         clear();
@@ -148,10 +156,17 @@
         bus_pixel.delete(tile);
         drain_tile_q.push_back(tile);
         drain_group_q.push_back(int'(tb.dut.cmd_out_drain_kgroup));
+        drain_attempt_q.push_back(drains[tile] - 1);
         drain_at_q.push_back(cycle);
+        if (trace)
+          mnt_report::note($sformatf("drain tile %0d attempt %0d bank %0d", tile, drains[tile] - 1,
+                                     b));
       end
-      read = tb.dut.out_acc_rd_en === 1'b1;
-      if (read) begin
+      if (vif.cmd_abort === 1'b1 && abort_at < 0) begin
+        abort_at = cycle;
+        if (trace) mnt_report::note("clean abort");
+      end
+      if (tb.dut.out_acc_rd_en === 1'b1) begin
         b = int'(tb.dut.out_acc_rd_bank);
         pixel = int'(tb.dut.out_acc_rd_pixel);
         if (bank_open[b]) begin
@@ -160,12 +175,7 @@
           read_attempt = bank_attempt[b];
           if (pixel > read_pixel) read_pixel = pixel;
         end
-        read_run = cycle - read_last <= 2 ? read_run + 1 : 1;
-        read_last = cycle;
-      end else if (cycle - read_last > 2) read_run = 0;
-      if (trace && read)
-        mnt_report::note($sformatf("bank read tile %0d attempt %0d pixel %0d run %0d", read_tile,
-                                   read_attempt, int'(tb.dut.out_acc_rd_pixel), read_run));
+      end
     endfunction
 
     task run();
