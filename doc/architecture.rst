@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, and the output stage's re-check of every drained pixel.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest with its compare and the second written-tile counts (``mnt_cmd_nest_par``), the parity of its bank states and tile records (``mnt_cmd_bank_par``), of its retry and drain records (``mnt_cmd_pq_par``) and of the layer configuration with the check's enable (``mnt_cmd_cfg_par``), its verdict acceptance (``mnt_cmd_accept``), the output stage's re-check of every drained pixel, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, and the DMA's request parity and its write data check.
 
 Naming
 ------
@@ -169,7 +169,9 @@ Layer control
 Progress bounds
 ~~~~~~~~~~~~~~~
 
-The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank only while the bank table holds the bank as being fed. A verdict taken for the bank disarms the bound, and so does the bank leaving that state. A flipped bank flag of the feeder therefore cannot arm the bound of a tile that has had its verdict, and a TIMEOUT entry of the tile bound always names a tile without a verdict, which is never drained. A pulse for a bank that is not being fed is dropped. When the tile that the feeder was finishing then gets no verdict, the stall bound ends the layer and its entry names that tile as the oldest one being fed. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
+The command processor keeps the two progress bounds of the interface specification in ``mnt_cmd_bound``. The feeder pulses ``act_cmd_tile_fed`` with the bank (``act_cmd_tile_fed_bank``) in the cycle in which it presents the last pixel of a tile's last pass, for a first attempt and for a retry alike. The pulse arms the tile bound of that bank only while the bank table holds the bank as being fed and no verdict has been taken for it, neither in that cycle nor in the cycle before, when the table still holds the decided bank. A verdict taken for the bank disarms the bound, and so does the bank leaving that state. A flipped bank flag of the feeder therefore cannot arm the bound of a tile that has had its verdict, and a TIMEOUT entry of the tile bound always names a tile without a verdict, which is never drained. A pulse for a bank that is not being fed is dropped.
+
+The array's tile end (``arr_acc_end_valid`` with ``arr_acc_end_bank``) arms the bound as well, but only a bound that is not armed yet, under the same conditions. The array takes the end and its bank from its own record of the pass, which counts the passes itself and which an upset of the feeder's flags does not reach. In a sound tile the end follows the feeder's pulse by 2N + 3 cycles, so the bound starts at the pulse as before. When the pulse is lost or names the other bank, the bound starts at the array's end instead, and the tile's verdict is taken like any other: a CLEAN tile is written, and a CHECKER or UNCORR verdict is retried. Tiles end in the order in which they were issued, so neither source arms the bound of the newer of two tiles being fed while the older one is still waiting for its end. A pulse that names the newer tile's bank in place of the older one therefore arms nothing, and the newer tile's bound does not start early. The order is that of the issue (``last_issue_q`` of ``mnt_cmd_bank``), which no report can change. When the tile that the feeder was finishing then gets no verdict, the stall bound ends the layer and its entry names that tile as the oldest one being fed. The stall bound counts from the cycle in which the descriptor address leaves the queue. Its count restarts in every cycle in which a pass starts (``act_wgt_pass_start``), a verdict is taken, an AXI valid (AR, R, AW, W or B) is high or ``dma_idle`` is low. Both bounds are cleared while the layer aborts, because the clean abort then ends the layer by itself.
 
 A passed bound fails the layer like a second failing verdict, so the clean abort starts in the next cycle with code UNCORRECTABLE and ``fault_o`` rises. The TIMEOUT entry is appended in the first cycle in which no verdict or drain-fault entry is pushed, and the layer end waits for it. The entry takes the tile index, k-group and retry bit from the bank table: the bank whose bound was passed, or for the stall bound the bank that was given its tile first among those still being fed. The tile is never drained, because a drain is issued only outside an abort.
 
@@ -193,8 +195,8 @@ Verdicts and record checks
 
 The accumulator decides tiles in the order in which they were fed, so the next verdict always belongs to the oldest tile whose last pixel has been fed. The command processor takes a verdict for a bank only when these three conditions hold in the cycle in which it is presented:
 
-* the bank's tile bound is armed, so the feeder has reported the tile's last pixel and no verdict has been taken for it since (a verdict whose tile's report was lost to an upset of the feeder's flags is refused),
-* the bank's tile was fed before the other bank's, when the other bank's tile bound is armed as well (``mnt_cmd_bound`` keeps which of the two was armed first),
+* the bank's tile bound is armed, so the feeder or the array has reported the tile's end and no verdict has been taken for it since,
+* the bank's tile was issued before the other bank's, when the other bank is being fed and its tile bound is armed as well,
 * the bank table holds the bank as being fed.
 
 Any other verdict is never acted on. It frees no bank, starts no drain and pushes no retry, and it ends the layer through the clean abort with code UNCORRECTABLE. An upset of the verdict's bank bit therefore cannot drain a tile that is still being fed, and the tile that the verdict was meant for is never written either. Under an abort every verdict is dropped as before.
@@ -204,8 +206,8 @@ The command processor also checks its own records in every cycle, and each of th
 * The bank state of each bank carries a parity bit. A bank whose state fails its parity is neither free, fed nor ready to drain, so a flipped state can neither start a job in a bank that is still owned nor start a drain.
 * A kept verdict waiting for the drain register, and the drain job itself, must name a bank whose state is waiting for its drain. A drain is issued only from that state.
 * The tile record of each bank (k-group, tile index, origin, pixel count, and the second-attempt and non-clean flags) carries a parity bit. The bit is set at the issue of the job and updated when a kept verdict sets the non-clean flag. The record is checked at the verdict and in every cycle in which the kept verdict waits for the drain register, and a verdict whose record fails is refused. An upset of a recorded origin or index therefore never places a tile elsewhere, and a flipped flag can neither change a retry bit or CNT_CORRECTED nor give a tile a third attempt.
-* Every entry of the drain records and of the retry records in ``mnt_cmd_retry`` is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
-* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end. A layer number that fails its parity is replaced by the configuration's copy of it, so LAYER_STATUS and the record check's entry still name the layer.
+* Every entry of the drain records and of the retry records in ``mnt_cmd_retry``, two instances of one queue (``mnt_cmd_pq``), is stored with a parity bit, and each of their write and read pointers and counts has a parity bit of its own. The flag that marks a retry as read ahead into the head register is kept twice. A stale entry still has good parity, which is why the pointers are checked apart from the entries. The pointers and the head flag are checked in every cycle, a retry entry while it is the head and a drain entry in the cycle after its read. A head that fails is never offered for issue, and a drain entry that fails is neither logged nor retried on its own. A flipped pointer or entry therefore can neither duplicate a retried tile nor lose one.
+* The validated layer configuration (every ``cmd_cfg_*`` field and the derived slot split, tile count, last-tile pixels and tile step of ``mnt_cmd_desc``) is written with 12 parity bits, one for each of the eight addresses and one for each of the groups kernel and mode, channels and passes, sizes, and tile loop, and the layer number that LAYER_STATUS and the error log report has one more. All 13 are checked one cycle behind in every cycle from the layer's start pulse to its end. A layer number that fails its parity is replaced by the configuration's copy of it, so LAYER_STATUS and the record check's entry still name the layer. The check's enable is kept in two registers, both set by the start pulse and cleared at the layer end and at the next descriptor fetch, and the check runs while either is set, so one upset cannot switch it off. Two copies that differ while the descriptor unit holds a running layer fail the check like a field. A copy set by an upset between layers is cleared at the next fetch before the layer number is rewritten, so it reports nothing.
 * The loop nest (k-group, tile, layer tile index and origin) is kept twice in ``mnt_cmd_nest``, and both copies are compared in every cycle. The written-tile count of each k-group is also kept twice. A skipped or repeated tile index and a wrong origin are therefore caught before the job they name can be drained, and a k-group is released only when its written count reaches its tile count. The layer ends OK only after ``cmd_cfg_kg`` k-groups have been released.
 
 Only the first of these failures in a layer is reported. It raises the same failure as a second failing verdict, so the abort starts in the next cycle and ``fault_o`` rises, and it appends one error-log entry in the first cycle in which no verdict or drain-fault entry is pushed. The entry has kind CHECKER, lane 0, pixel 0, tile 0 of k-group 0, the retry bit set and syndrome bit 5 alone. A layer with one of these failures is not retried, because the failing record may belong to any tile in flight.
@@ -217,13 +219,20 @@ The DMA has four read clients (descriptor from ``mnt_cmd``, parameters from ``mn
 
 A read request carries a beat-aligned byte address and ``len``, the number of beats minus one (0 to 15). The DMA splits a request that crosses a 4 KiB boundary into two bursts. A client requests only what it has room for: the beats of every request it has made and not yet received must fit its buffer, because read data has no ready. Read data returns on the shared ``dma_rd_data``, ``dma_rd_last`` and ``dma_rd_err`` with the client's own valid. ``dma_rd_last`` marks the last beat of a client request, ``dma_rd_err`` marks a beat whose response was SLVERR or DECERR, and one client's beats return in the order of its requests. Each client has its own ARID (``CLIENT_*`` in the parameter file), and beats of different clients may interleave.
 
-The write path has one beat buffer, which is in the output stage. A write request carries the address and ``len``. The output stage presents a request only when every beat of it is in its buffer and has passed the drain re-check, and from the cycle after the request is taken until the DMA has taken the request's last beat it holds ``out_dma_wd_valid`` high with the next owed beat, in request order, with ``last`` on the final beat of each request and one strobe bit per byte. The write data port carries no other beat. The DMA therefore keeps no beats of its own. It issues the AXI write address of a burst as soon as the request is split and a write slot is free, pulls each beat from the write data port in the cycle it loads it into its W register, and keeps WVALID high until the burst's last beat has been sent, so WVALID follows AWVALID without waiting on the engine. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
+The write path has one beat buffer, which is in the output stage. A write request carries the address and ``len``. The output stage presents a request only when every beat of it is in its buffer and has passed the drain re-check, and from the cycle after the request is taken until the DMA has taken the request's last beat it holds ``out_dma_wd_valid`` high with the next owed beat, in request order, with ``last`` on the final beat of each request, one strobe bit per byte and the beat's code on ``out_dma_wd_code``. The write data port carries no other beat. The DMA therefore keeps no beats of its own. It issues the AXI write address of a burst as soon as the request is split and a write slot is free, pulls each beat from the write data port in the cycle it loads it into its W register, and keeps WVALID high until the burst's last beat has been sent, so WVALID follows AWVALID without waiting on the engine. ``dma_out_wr_done`` pulses once per write request, in request order, when all of its write responses have arrived.
 
 The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error goes to the report port first, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. The DMA keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, except one that meets a write error at the end of its wait, and the command processor keeps the first.
 
 Every request carries a parity bit over its beat address and ``len`` from the client port through the holding registers, the split register, the address skid and the write queue. For reads the parity also covers the client index that becomes ARID. The parity of each part of a split is derived from the parity of the whole request, so a flipped field before the split still shows at the bus. The parity is checked as a burst enters the address register and again in every cycle that the register is valid.
 
 A burst that fails as it enters the register is hidden. ARVALID (AWVALID) stays low for it, the DMA issues nothing more on that channel, and under abort the burst is dropped. A hidden write burst sends no beat, and under abort its entry is removed from the queue. A burst that fails after its valid has been asserted stays presented, unchanged, until its handshake, and a write burst sends all its beats, because AXI does not allow a request to be withdrawn and the slave may already hold W beats of it. ARVALID and AWVALID are driven from flops, so a bit that flips in the address register during the first cycle of a burst reaches the bus and is handled as a failure after presentation. In both cases the failure is reported once on ``dma_cmd_err_*`` with the internal code ``CODE_REQ_CHECK`` and the client, ahead of any bus error of that cycle, and the command processor treats it as a failed check of its own records. The layer therefore ends UNCORRECTABLE with ``fault_o``, so a write to a wrong address is never silent.
+
+The code of a write beat has N + 1 bits. Bit i is the even parity of byte i with its strobe, and bit N is a copy of ``last``. ``mnt_dma_wd_check`` checks it twice.
+
+* As the W register takes a beat, the parity of every byte with its strobe must match, and the copy of last must equal both the beat's ``last`` and its place, which is the last beat of the request's final part. WLAST also ends the first part of a request split at 4 KiB, so it is compared with the copy of last only in the final part. A beat that fails is loaded with WSTRB all low and sent like any other beat, because its burst address is already issued, and ``dma_out_wd_in_bad`` pulses in the cycle of the take.
+* While WVALID is high, the W register with the code taken into it is checked in every cycle, WLAST included, and the first failure of a beat pulses ``dma_out_wd_reg_bad`` once. The beat is already on the bus, so some of its bytes may be written, and the failed tile is written again by its retry. A beat that failed as it was taken is not checked again.
+
+Both flags are combinational from the port and the registers. Under abort the beats of bursts already issued are checked in the same way, and the beats that are taken only to be dropped are not checked.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,10 +282,11 @@ A pass that breaks one of these rules, and every later pass of a tile whose firs
 
 The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. It is a module of its own (``mnt_array_seq``) that forms its own pass start and decodes ``cmd_cfg_passes`` and ``cmd_layer_start`` by itself, because synthesis keeps the hierarchy and therefore cannot share an input gate between the two copies. A record entry is sound only when its parity holds and both copies gave it the same bank and flags, and a pass on which the copies differ is also reported as a sideband fault of both banks. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
 
-A single upset can corrupt the record or the travelling sideband, never both. A record that is not sound never lets a value through: at the output its pixels are dropped. Where the record only decides a tile end or the bank that a fault is charged to, the travelling sideband is used in its place. Either case is reported as a sideband fault.
+A single upset can corrupt the record or the travelling sideband, never both. A record that is not sound never lets a value through: at the output its pixels are dropped. Where the record only decides a tile end, the bank that a fault is charged to or the bank of the checksum lane's word, the travelling sideband is used in its place. Either case is reported as a sideband fault.
 
 * At the output, a pixel is presented only when its valid, pass-first flag and bank agree with a sound record, the record's drop bit is clear and the bank is fed. Any other pixel is dropped (``arr_acc_valid`` stays low in its cycle) and reported on ``arr_acc_fault`` as a sideband fault. A record whose parity holds but whose two copies differ therefore drops its pixels even when they agree with both copies. A value therefore never reaches a bank that its pass does not own, and a lost or added pass-first flag cannot join a pass to its neighbour in the accumulator.
 * Behind the checksum cell of the last row (cycle T0 + p + ``ARR_OUT_LAT`` + N), the whole travelling sideband is compared with the record, and every difference or parity failure is reported in the same way.
+* The checksum lane's bank (``arr_acc_ck_bank``) is the bank of the pixel's record while the record is sound, and the travelling bank otherwise. It is the bank to which the check point charges a fault of that pixel. A bank bit that flips in the line between the head and the check point is therefore reported as a sideband fault of the pixel's own tile, and the checksum word still goes into that tile's bank. Taken from the travelling sideband, the word would go into the other bank and fail the drain re-check of a tile that may already have its verdict.
 * The exit totals follow the valid pixels and pass boundaries of the record, so they stay paired with the feeder's pass totals after a sideband upset.
 * The end of every tile is taken from the record. For a tile's last pass of L pixels, ``arr_acc_end_valid`` pulses in cycle T0 + L − 1 + ``ARR_OUT_LAT`` + N + 1 with the tile's bank on ``arr_acc_end_bank``. While the record of the pixel or of the pixel after it is not sound, or the pixel's record holds another pass tag than the travelling sideband, the end and its bank are taken from the travelling sideband. An upset of the record and a record read through a wrong index therefore neither lose the end of a tile nor add one.
 * A parity failure of the entry write pointer is reported as a sideband fault of both banks.
@@ -321,7 +331,7 @@ Accumulator and verdict
 
 Each lane keeps its own memory per bank and its own address. On a tile's first pass a lane writes the sign-extended psum, on later passes it reads, adds and writes within ``ACC_RMW_MAX`` cycles, and on the last pass the final value also goes to both syndrome copies. Column syndromes are chained along the lanes with the skew: lane k adds its final value to the running sum from lane k − 1, and the checksum lane subtracts. Row sums are running sums per lane, captured into a snapshot when the lane's last pixel of the tile arrives.
 
-The data lanes pass the sideband (valid, pass first, tile first and last, bank and pixel) from lane to lane, one register per lane. The checksum lane does not take it from lane N − 1. It takes the sideband of the array's check point behind the checksum cell of the last row (``arr_acc_ck_*``), which carries the same pixel in the same cycle and which the array compares with its own pixel count and pass record. A wrong pixel or bank in the data lanes' chain therefore writes the data words and the checksum word to different places, and the drain re-check fails even when the syndromes, which are formed from the accumulation stream, are clean.
+The data lanes pass the sideband (valid, pass first, tile first and last, bank and pixel) from lane to lane, one register per lane. The checksum lane does not take it from lane N − 1. It takes the sideband of the array's check point behind the checksum cell of the last row (``arr_acc_ck_*``), which carries the same pixel in the same cycle and which the array compares with its own pixel count and pass record. A wrong pixel or bank in the data lanes' chain therefore writes the data words and the checksum word to different places, and the drain re-check fails even when the syndromes, which are formed from the accumulation stream, are clean. The checksum lane's bank is that of the pass record where the record is sound, as described for the array's record.
 
 The checksum lane's valid is the array's head decision carried to the check point, so the checksum lane writes exactly the pixels that the data lanes write. The ungated valid of the check point was not used, because the checksum lane would then write the pixels of a pass that the head drops, for example a stray pass into a bank that the output stage is draining, which breaks the bank ownership and fails the drain of a good tile. The decision is carried as its own delay line of ``head_ok``. A delayed copy of the presented valid would be equal to the data lanes' valid registers and would be merged with them by synthesis.
 
@@ -344,7 +354,79 @@ A drain job from ``mnt_cmd`` carries the bank, the k-group, the tile origin and 
 
 Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes and the inverted checksum lane are reduced by a tree of 3:2 carry-save adders to two words, and the pixel fails when the two words plus one are not zero modulo 2^32, which is tested bit by bit without a carry chain. The difference d is therefore tested exactly, and a single wrong word in any lane, the checksum lane included, fails its pixel. Half of the tree's levels are computed in the cycle of the read data and the rest with the test in the next cycle, so the result is known two cycles after the read data. A beat enters the write buffer (32 beats) only together with the result of its pixel. A raw beat reaches the gate with the result of its pixel, and an INT8 beat later. The write buffer's requests follow the contract of the DMA clients above. A request goes to the DMA once its last beat is buffered, and its beats leave the buffer as the DMA pulls them. From the first failing pixel of a tile on, no beat of the tile is buffered, and every request of the tile that holds a failing or later pixel is dropped with the beats already buffered for it. A request whose beats all passed is presented to the DMA and completes normally, because its pixels come before the failing one. The bank is freed as usual when its reads are done. Once the taken requests are all done, the stage pulses ``out_cmd_drain_fault`` with the tile pixel index of the first failing pixel in place of ``out_cmd_written``, in drain order.
 
-The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
+Every finished beat carries its code (see DMA clients) into the write buffer, formed at the lane output from the registers that the lane checks compare. The gate handles a beat whose output check failed (``beat_bad``) like a failed re-check result, so neither that beat nor any later beat of the tile is buffered, and the tile ends failed. The gate keeps the sources of every failure in the tile and the pixel of the first one.
+
+A failure that the DMA reports for a buffered beat fails the tile of that beat. ``mnt_out_wtrack`` keeps one slot per tile, in tile order, from the tile's first presented request to its end report, with the beats presented for the tile and not yet taken by the DMA and a fail flag. A dropped request that ends a tile ends its slot as well. The beats of a tile's requests are offered together and the DMA takes beats in the order they are offered, so a taken beat belongs to the oldest slot that still owes beats, and ``dma_out_wd_in_bad`` sets that slot's flag. The W register holds the last beat taken until WREADY, so ``dma_out_wd_reg_bad`` sets the flag of the slot of the last beat taken. Both flags come before the write response of the beat's burst, and a tile's end is reported only after the responses of all its requests, so the flag is read after it is set and the slot is not reused before. A failure is therefore charged to its own tile and never to another tile in flight, whichever bank that tile came from. Four slots are enough, because the walk starts no tile while four are in flight. The tracker is cleared under abort, when no failure is reported.
+
+At the end report of a tile with a failure before the buffer or a set flag, ``out_cmd_drain_fault_src`` gives the sources (bit 0 the drain re-check, bit 1 an output check) with ``out_cmd_drain_fault``, and the pixel is that of the first failure before the buffer, or 0 when there was none.
+
+The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4 for the drain re-check and bit 6 for an output check, both when both failed, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
+
+Output checks
+~~~~~~~~~~~~~
+
+Every value that leaves the drain re-check is checked again on its way to the write buffer, with residue codes carried beside the datapath. A code is the residue modulo m = 2^K − 1 with K = ``OUT_RES_K`` from the parameter file, 4 in this version (m = 15), and 2 or 8 are allowed. Because K divides 16, the weights 2^16, 2^32 and 2^64 are all 1 modulo m. The residue of a 32-bit or 64-bit word is therefore the sum of its K-bit chunks, the sign bit of a two's-complement value weighs −1, and multiplying by 2^sh rotates a residue by sh mod K. ``mnt_out_residue`` adds the chunks in 3:2 levels whose carry out of the top bit wraps to bit 0 and ends with one K-bit addition with end-around carry. A single wrong bit changes a value by a power of two, which is never a multiple of m, so every single-bit error of a checked register is seen. K = 4 is kept until the stuck-at coverage of one lane with its check (``mnt_out_qlane``) has been measured.
+
+The codes start where each value enters the output stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Code
+     - Formed in
+   * - bias, multiplier and shift of a channel
+     - residue plus the tag {k-group[1:0], quarter}, stored beside the value
+     - ``mnt_out_param_code``, from the read beat that loads the value
+   * - accumulator of lane c
+     - residue plus the quarter c / (N/4)
+     - ``mnt_out_cap_code``, from the bank read data that the drain re-check sees, as the pixel is captured
+   * - live mask, request-last and tile-last of a pixel
+     - parity of each quarter of the live mask, and the parity of the two flags
+     - ``mnt_out_walk_code``, where the walk takes the job and issues the pixel
+   * - k-group and pixel of a read
+     - the k-group's two low bits and the pixel's lowest bit
+     - ``mnt_out_walk_code`` and the walk's pixel count
+
+The tag of a parameter counts the beats of its load apart from the loader's own count, so a beat that is written to the wrong slot keeps the tag of the quarter it came from. The residues of a bias or multiplier beat are registered before the tag is added, so their codes are stored one cycle after the values, well before the load reports done. A lane subtracts from every operand code the tag it expects: the k-group bits of its read, the half from the emission position that ``mnt_out_cap_code`` counts apart from ``emit_sub_q``, and the quarter of the lane. An operand of another channel, half, buffer or k-group, or a parameter left in a buffer by the load two k-groups earlier, arrives with its own tag and fails the first check that reads it.
+
+Each requantization lane is checked by ``mnt_out_lane_check``, which runs beside ``mnt_out_lane`` with the same stage enables. The table gives the register each check reads and what it must satisfy, with r() the residue, t the biased accumulator, u the product, q the quotient and rem the low sh bits of u.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register
+     - Check
+   * - 2
+     - ``sum_s2`` (33 bits with the carry), ``mult_s2``
+     - r(sum) + carry = r(acc) + r(b), and r(mult) = r(m)
+   * - 6
+     - ``prod_s6``, ``shift_s6``
+     - r(u) = r(t) · r(m), with r(t) = r(sum) − carry − sign of t and the multiplier's sign taken off r(m), and r(shift) equal to its code
+   * - 7
+     - ``fine_s7``
+     - equal to the low three bits of the checked shift
+   * - 8
+     - ``fine_s8``
+     - r(q) · 2^sh + r(rem) = r(u), with rem masked from ``prod_s6``, and the round bit equal to bit sh − 1 of u
+   * - 9
+     - ``byte_s9``
+     - equal to the byte decided again from the whole quotient and the round bit
+
+The wrapped value t is taken from the 33-bit sum, so its residue is derived from bits that the stage 2 check has already covered. The saturation and ReLU decision of stage 9 is made by comparisons of the 64-bit quotient in the check module, apart from the datapath's decision on the quotient's upper bits. The check also carries the pixel's lowest bit and the half beside the residues, with the lane's own stage enables, so a stage that keeps the value of the half before it or loses one is seen where the value leaves the lane.
+
+``mnt_out_beat_check`` takes every half of an INT8 pixel at the lane output and every raw word in the raw word register. For an INT8 half, every lane must report no failure and hold the expected pixel bit and the half that the sideband names, and the sideband's live mask, request-last, tile-last and half flag must match the parity carried from the walk and the emission position. A high half must follow a low half. For a raw word, the residue of each of its N/4 words must match the captured code less the quarter that the emission position names, the four strobes of each lane must be equal and match the quarter's live parity, and the end and last flags must agree with the quarter and the flag parity. The expected pixel bit, and for raw beats the quarter, come from a position count kept in the check module. It advances with every beat and restarts after the last pixel of a tile, so a lost, repeated or misplaced beat fails the rest of its own tile and the next tile starts clean.
+
+The beat leaves one cycle after its high half or raw word, together with its code and result (``beat_code``, ``beat_bad``). The code holds the even parity of each byte with its strobe and a copy of the last flag, and it is formed from ``byte_s9`` and the raw word register, the registers the checks read. The low half waits in ``low_bytes_q`` with its byte parities and its result. The result goes with the beat to the write buffer's gate, which handles it like a failed re-check of its pixel. The extra register stage adds one cycle to a drain and leaves the measured utilization unchanged.
+
+The checks have these limits.
+
+* Two or more wrong bits whose sum is a multiple of m are not seen, so a stuck-at fault inside the arithmetic can pass at some values and is seen at a later one.
+* An error on a multiplier operand inside the multiplier is not seen by the product check when the other operand's residue is 0, one value in m. The operand registers themselves are checked at stage 2.
+* A shift amount inside the coarse or fine shifter that is off by a multiple of K changes q by a power of 2^K, which keeps the residue when the bits it skips have residue 0. The fine amount register is compared as it is, the shifter's internal selects are not.
+* With K = 2 the tag weights 4 and 8 are 1 and 2 modulo 3, so some confusions of buffer and k-group carry equal tags. A parameter left from an earlier layer whose k-group is equal modulo 4 carries a matching tag at any K.
+* The code protects the beat from the lane output on. The write buffer and the DMA's write data register check it.
 
 Bank ownership
 ~~~~~~~~~~~~~~
@@ -374,6 +456,11 @@ Every memory sits behind ``mnt_ram_sp`` (single port) or ``mnt_ram_1r1w`` (one r
    * - Accumulator
      - 2 banks × 33 lanes × 256 × 32 bits
      - fakeregfile_128x64
+   * - Write buffer
+     - 32 beats × 322 bits (256 data, 32 strobes, last, 33 code bits)
+     - 7 × fakeregfile_32x46
+
+An array of 32 words and over 4,096 bits in ``mnt_ram_1r1w`` is built from fakeregfile_32x46 macros side by side, 46 bits each, with every write-mask bit set and the pad bits of the last macro written as zero. The macro reads in the cycle after its read enable, like the behavioural model, with its data 218 ps after the clock and 50 ps of setup on its inputs in the platform's Liberty file. The simulation model in ``dv/gls`` returns the old row for a read of the row written at the same edge. At N = 8 the write buffer holds 2,624 bits and stays in flops.
 
 Measured results
 ----------------
@@ -424,7 +511,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≥ 99 %
      - ``make faultsim``
 
-The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The parity bits and the second written counts inside ``mnt_cmd_bank`` and ``mnt_cmd_sched``, the parity of the retry and drain records in ``mnt_cmd_retry`` and of the layer configuration in ``mnt_cmd_desc``, and the request parity of the DMA are not in modules of their own and are not counted.
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. The request parity of the DMA is not in a module of its own and is not counted. The check share in the table above was measured before the parity and compare logic of the command processor was moved into the modules ``mnt_cmd_bank_par``, ``mnt_cmd_pq_par``, ``mnt_cmd_cfg_par``, ``mnt_cmd_nest_par`` and ``mnt_cmd_accept``, which are now listed, and it has not been measured since.
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~

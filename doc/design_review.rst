@@ -225,7 +225,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-43
      - The feeder's report that a tile's last pixel was presented (``act_cmd_tile_fed``) is lost, or its bank bit flips, while the sideband, the array's record and the data are sound. The tile bound of its bank is not armed, so the tile's verdict, CLEAN or CHECKER, is refused and the layer ends UNCORRECTABLE after the first failure instead of a retry.
      - minor
-     - None yet. No wrong byte is written and ``fault_o`` rises, so the cost is availability. Arming the bound from either the feeder's report or the array's tile end would let one of the two be lost.
+     - The array's tile end, which the array takes from its own record of the pass, arms a tile bound that the feeder's report has left unarmed, so a lost or misdirected report delays the start of the bound by 2N + 3 cycles and the verdict is taken as usual. Neither source arms the bound of the newer of two tiles being fed while the older one has not ended, so a report that names the newer tile's bank arms nothing. The verdict acceptance takes the order of two armed tiles from the order of their issue instead of the order in which their bounds were armed.
      - ``upset_feed_n8``, ``upset_feed_n8_s2``, ``upset_feed_n32`` (flips of the feeder's flags, among them lost tile-last reports, end correct, retried or UNCORRECTABLE)
    * - DR-44
      - A bit of the second copy of the array's pass-sequence check (its count of passes left) flips in mid-tile. The copies then disagree at the tile's last pass, and if the second copy does not realign it keeps disagreeing through the next tile and the retry of the first, so one upset fails the same tile twice.
@@ -235,7 +235,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-45
      - The bank bit of a pixel flips in the array's sideband line after the head check and before the check point. The check point reports a sideband fault of the right bank, but the checksum lane, which takes its bank and pixel from the check point, adds the pixel's checksum into the other bank, which may hold a tile that is being drained, and that tile then fails its drain re-check.
      - minor
-     - None yet. The tile being drained fails its re-check and is retried, or the layer ends UNCORRECTABLE if it was already a retry, so no wrong byte is written. Taking the checksum lane's bank from the pass record where it is sound would confine the fault to its own tile.
+     - The checksum lane takes its bank from the pass record while the record is sound and from the travelling sideband otherwise, which is the bank to which the check point charges the fault. The flip then fails only the pixel's own tile, which gets a CHECKER verdict and is retried, and the tile in the other bank is not touched. The checksum lane's pixel index and flags still come from the check point, so a stuck pixel bit of the first accumulator lane still fails the drain re-check.
      - not covered yet: no test flips a bank bit between the head and the check point while the other bank drains
    * - DR-46
      - The drain bank select of the checksum word was kept apart from the data lanes' select only by a reset that the other lacked, and synthesis may legally merge two registers that hold the same value. A merged select would return another bank's consistent words.

@@ -28,6 +28,8 @@ module fv_cmd_sched (
     input logic [5:0] fault_pixel_i,
     input logic fed_i,
     input logic fed_bank_i,
+    input logic end_i,
+    input logic end_bank_i,
     input logic pass_start_i,
     input logic bus_busy_i
 );
@@ -125,6 +127,8 @@ module fv_cmd_sched (
       .cmd_act_job_retry_o     (job_retry),
       .act_cmd_tile_fed_i      (fed_i),
       .act_cmd_tile_fed_bank_i (fed_bank_i),
+      .arr_acc_end_valid_i     (end_i),
+      .arr_acc_end_bank_i      (end_bank_i),
       .pass_start_i            (pass_start_i),
       .bus_busy_i              (bus_busy_i),
       .acc_cmd_vrd_valid_i     (vrd_valid_i),
@@ -456,7 +460,8 @@ module fv_cmd_sched (
   // reference of the progress bounds: the age of each fed tile without a verdict, and the
   // length of the current stretch without a pass start, a verdict or bus activity
   logic [1:0] tile_armed_q;
-  logic tile_older_q;
+  logic [1:0] tile_end_armed_q;
+  logic newest_q;
   logic [3:0] tile_age_q[2];
   logic [1:0] tile_expired_q;
   logic [3:0] stall_run_q;
@@ -469,26 +474,33 @@ module fv_cmd_sched (
   logic [1:0] bound_age_q;
   logic [1:0] settle_q;
 
-  // a tile pulse counts, and a bound is kept, only for a bank that holds a tile being fed
+  // A report or a tile end counts, and a bound is kept, only for a bank that holds a tile being
+  // fed without a verdict. Jobs are issued in order, so the newest job's bank holds the newer
+  // tile, and neither pulse arms it while the older tile is open and unarmed. The tile end arms
+  // only a bound that the report has not armed.
+  wire newest = job_new ? job_bank : newest_q;
   wire [1:0] bank_held;
+  wire [1:0] tile_open;
+  wire [1:0] tile_waits;
   wire [1:0] fed_held;
+  wire [1:0] end_held;
   for (genvar b = 0; b < 2; b++) begin : g_held
     assign bank_held[b] = owner_q[b] == FEED || (job_new && job_bank == b);
-    assign fed_held[b] = fed_i && fed_bank_i == b && bank_held[b];
+    assign tile_open[b] = bank_held[b] && !(vrd_take && vrd_bank == b) &&
+        !(seen_q && seen_bank_q == b && !abort_q);
+    assign tile_waits[b] = tile_open[b] && !tile_armed_q[b];
   end
-
-  // a tile that stays armed through this cycle
-  wire [1:0] tile_stays;
-  for (genvar b = 0; b < 2; b++) begin : g_stays
-    assign tile_stays[b] = !layer_start && !abort_i && tile_armed_q[b] && bank_held[b] &&
-        !(vrd_take && vrd_bank == b) &&
-        tile_age_q[b] != 4'(TILE_LIMIT);
+  for (genvar b = 0; b < 2; b++) begin : g_arm
+    wire first = !(tile_waits[1-b] && newest == b);
+    assign fed_held[b] = fed_i && fed_bank_i == b && tile_open[b] && first;
+    assign end_held[b] = end_i && end_bank_i == b && tile_waits[b] && first;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tile_armed_q <= '0;
-      tile_older_q <= 1'b0;
+      tile_end_armed_q <= '0;
+      newest_q <= 1'b0;
       tile_expired_q <= '0;
       tile_age_q[0] <= '0;
       tile_age_q[1] <= '0;
@@ -503,8 +515,9 @@ module fv_cmd_sched (
             tile_age_q[b] == 4'(TILE_LIMIT) && !(vrd_take && vrd_bank == b);
         if (layer_start || abort_i) begin
           tile_armed_q[b] <= 1'b0;
-        end else if (fed_held[b]) begin
+        end else if (fed_held[b] || end_held[b]) begin
           tile_armed_q[b] <= 1'b1;
+          tile_end_armed_q[b] <= !fed_held[b];
           tile_age_q[b] <= 4'd1;
         end else if ((vrd_take && vrd_bank == b) || !bank_held[b] || tile_age_q[b] == 4'(TILE_LIMIT)) begin
           tile_armed_q[b] <= 1'b0;
@@ -512,7 +525,7 @@ module fv_cmd_sched (
           tile_age_q[b] <= tile_age_q[b] + 1'b1;
         end
       end
-      if ((|fed_held) && !tile_stays[!fed_bank_i]) tile_older_q <= fed_bank_i;
+      newest_q <= newest;
       stall_run_q <= (stall_run >= 4'(STALL_LIMIT)) ? 4'd0 : stall_run;
       stall_due_q <= stall_run == 4'(STALL_LIMIT);
       if (bound_passed) log_owed_q <= 1'b1;
@@ -524,17 +537,21 @@ module fv_cmd_sched (
     end
   end
 
-  // a verdict comes only for a tile that has been fed completely and is the older one fed
+  // a verdict comes only for a tile whose end has been reported, and it is always the verdict of
+  // the oldest job, so no order of the bounds is taken from the unit
   always_comb begin
     if (vrd_valid_i && !abort_i) begin
-      assume (tile_armed_q[vrd_bank] && (!tile_armed_q[!vrd_bank] || tile_older_q == vrd_bank));
+      assume (tile_armed_q[vrd_bank]);
     end
   end
 
   always_comb begin
     if (!init_q) begin
       // own record checks never fire in a fault-free run
-      no_check_fault: assert (!dut.u_sched.check_fault_q && !dut.u_bank.check_seen_q);
+      no_check_fault: assert (!dut.u_sched.u_nest_par.check_fault_q && !dut.u_bank.check_seen_q);
+
+      // a bound is armed as the reference arms it, by a tile pulse or a tile end
+      bound_armed: assert (dut.u_bound.tile_armed_q == tile_armed_q);
 
       // a bound is passed exactly when its count is reached, never while verdicts come in time
       bound_tile: assert (dut.tile_pass == tile_expired_q);
@@ -593,7 +610,7 @@ module fv_cmd_sched (
       helper_start: assert (started_q || (owner_q[0] == FREE && owner_q[1] == FREE && !job_valid && !drain_valid &&
                             !job_valid_q && !drain_valid_q && !vrd_valid_q && !seen_q && feed_cnt_q == 0 &&
                             !dut.u_bank.drain_wait_q && !dut.u_bank.tmo_wait_q && !dut.u_bank.check_seen_q &&
-                            !dut.u_bank.complete_s1 && !dut.u_bank.complete_s2 && !dut.u_sched.check_fault_q &&
+                            !dut.u_bank.complete_s1 && !dut.u_bank.complete_s2 && !dut.u_sched.u_nest_par.check_fault_q &&
                             out_wr_q == 0 && out_free_q == 0 && out_done_q == 0 && fault_q == 0 &&
                             done_stage_q == 0 && retry_cnt_q == 0 && retry_wr_q == 0 && retry_rd_q == 0 &&
                             retry_wait_q == 0 && tile_armed_q == 0 && tile_expired_q == 0 && !stall_due_q &&
@@ -604,14 +621,14 @@ module fv_cmd_sched (
   end
 
   // records of tiles in the banks, the drained tiles and the retries
-  wire [2:0] retry_dut_wr = dut.u_bank.u_retry.retry_wr_q;
-  wire [2:0] retry_dut_rd = dut.u_bank.u_retry.retry_rd_q;
-  wire retry_dut_head = dut.u_bank.u_retry.retry_head_q;
-  wire [4:0] retry_dut_cnt = 5'(dut.u_bank.u_retry.retry_stored_q) + 5'(retry_dut_head);
-  wire [68:0] retry_head_entry = dut.u_bank.u_retry.u_retry_ram.rdata_q;
-  wire [70:0] done_entry = dut.u_bank.u_retry.u_drain_ram.rdata_q;
+  wire [2:0] retry_dut_wr = dut.u_bank.u_retry.u_retry_queue.wr_q;
+  wire [2:0] retry_dut_rd = dut.u_bank.u_retry.u_retry_queue.rd_q;
+  wire retry_dut_head = dut.u_bank.u_retry.u_retry_queue.held_q;
+  wire [4:0] retry_dut_cnt = 5'(dut.u_bank.u_retry.u_retry_queue.level_q) + 5'(retry_dut_head);
+  wire [68:0] retry_head_entry = dut.u_bank.u_retry.u_retry_queue.u_ram.rdata_q;
+  wire [70:0] done_entry = dut.u_bank.u_retry.u_drain_queue.u_ram.rdata_q;
   wire [2:0] out_used = out_wr_q - out_done_q;
-  wire [70:0] read_word = dut.u_bank.u_retry.u_drain_ram.mem[fault_slot_q[0]];
+  wire [70:0] read_word = dut.u_bank.u_retry.u_drain_queue.u_ram.mem[fault_slot_q[0]];
 
   function automatic logic same_tile(input logic [67:0] entry, input logic [8:0] group, input logic [9:0] oy,
                                      input logic [9:0] ox, input logic [6:0] pixels);
@@ -621,7 +638,7 @@ module fv_cmd_sched (
   for (genvar b = 0; b < 2; b++) begin : g_record
     always_comb begin
       if (!init_q) begin
-        helper_record_parity: assert (dut.u_bank.bank_state_q[b] == FREE || dut.u_bank.bank_record_parity_q[b] ==
+        helper_record_parity: assert (dut.u_bank.bank_state_q[b] == FREE || dut.u_bank.u_par.record_parity_q[b] ==
                                       ^{dut.u_bank.bank_retry_q[b], dut.u_bank.bank_noclean_q[b], dut.u_bank.bank_group_q[b],
                                       dut.u_bank.bank_tile_q[b], dut.u_bank.bank_index_q[b], dut.u_bank.bank_oy_q[b],
                                       dut.u_bank.bank_ox_q[b], dut.u_bank.bank_pixels_q[b]});
@@ -637,17 +654,17 @@ module fv_cmd_sched (
   for (genvar slot = 0; slot < 8; slot++) begin : g_slot
     wire retry_live = 3'(slot - retry_rd_q) < 3'(retry_cnt_q) || retry_cnt_q >= 4'd8;
     wire out_live_slot = 3'(slot - out_done_q) < out_used;
-    wire [70:0] drain_word = dut.u_bank.u_retry.u_drain_ram.mem[slot];
+    wire [70:0] drain_word = dut.u_bank.u_retry.u_drain_queue.u_ram.mem[slot];
     always_comb begin
       if (!init_q && retry_live) begin
-        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_ram.mem[slot][67:0], retry_group_q[slot],
+        helper_retry_entry: assert (same_tile(dut.u_bank.u_retry.u_retry_queue.u_ram.mem[slot][67:0], retry_group_q[slot],
                                               retry_oy_q[slot], retry_ox_q[slot], retry_pixels_q[slot]) &&
-                                    !(^dut.u_bank.u_retry.u_retry_ram.mem[slot]));
+                                    !(^dut.u_bank.u_retry.u_retry_queue.u_ram.mem[slot]));
       end
       if (!init_q && out_live_slot) begin
         helper_drain_entry: assert (same_tile(drain_word[67:0], out_group_q[slot], out_oy_q[slot], out_ox_q[slot],
                                               out_pixels_q[slot]) && drain_word[69] == out_retry_q[slot] &&
-                                    !(^dut.u_bank.u_retry.u_drain_ram.mem[slot]));
+                                    !(^dut.u_bank.u_retry.u_drain_queue.u_ram.mem[slot]));
       end
     end
   end
@@ -658,14 +675,14 @@ module fv_cmd_sched (
                                  job_oy == dut.u_bank.bank_oy_q[job_bank] && job_ox == dut.u_bank.bank_ox_q[job_bank] &&
                                  job_pixels == dut.u_bank.bank_pixels_q[job_bank] &&
                                  job_retry == dut.u_bank.bank_retry_q[job_bank]));
-      helper_drain_ptrs: assert (dut.u_bank.u_retry.drain_wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
-                                 dut.u_bank.u_retry.drain_rd_q == 3'(out_done_q - 3'(dut.u_bank.complete_s1)) &&
-                                 5'(dut.u_bank.u_retry.drain_level_q) == 5'(out_used) + 5'(drain_valid) +
+      helper_drain_ptrs: assert (dut.u_bank.u_retry.u_drain_queue.wr_q == 3'(out_wr_q + 3'(drain_valid)) &&
+                                 dut.u_bank.u_retry.u_drain_queue.rd_q == 3'(out_done_q - 3'(dut.u_bank.complete_s1)) &&
+                                 5'(dut.u_bank.u_retry.u_drain_queue.level_q) == 5'(out_used) + 5'(drain_valid) +
                                  5'(dut.u_bank.complete_s1));
-      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q][67:0],
+      helper_drain_next: assert (!drain_valid || (same_tile(dut.u_bank.u_retry.u_drain_queue.u_ram.mem[out_wr_q][67:0],
                                  tile_group_q[drain_bank], tile_oy_q[drain_bank], tile_ox_q[drain_bank],
                                  tile_pixels_q[drain_bank]) &&
-                                 dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
+                                 dut.u_bank.u_retry.u_drain_queue.u_ram.mem[out_wr_q][69] == tile_retry_q[drain_bank]));
       helper_complete: assert (dut.u_bank.complete_s1 == done_stage_q[0] && dut.u_bank.complete_s2 == done_stage_q[1] &&
                                dut.u_bank.complete_fault_s1 == (fault_q[0] && !abort_q) &&
                                dut.u_bank.complete_fault_s2 == (fault_q[1] && !abort_q) &&
@@ -686,19 +703,21 @@ module fv_cmd_sched (
                                  5'(retry_cnt_q) == retry_dut_cnt + 5'(retry_issue) &&
                                  3'(retry_rd_q + 3'(retry_issue)) == 3'(retry_dut_rd - 3'(retry_dut_head)));
       helper_retry_head: assert (!retry_dut_head || retry_head_entry ==
-                                 dut.u_bank.u_retry.u_retry_ram.mem[3'(retry_dut_rd - 3'd1)]);
+                                 dut.u_bank.u_retry.u_retry_queue.u_ram.mem[3'(retry_dut_rd - 3'd1)]);
       helper_retry_wait: assert (retry_wait_q == 0 || retry_dut_head || retry_issue);
 
       // the parity of the retry and drain records holds wherever they are read
       helper_record_checks: assert (
-          dut.u_bank.u_retry.retry_parity_q == {^dut.u_bank.u_retry.retry_stored_q, ^retry_dut_rd, ^retry_dut_wr} &&
-          dut.u_bank.u_retry.drain_parity_q == {^dut.u_bank.u_retry.drain_level_q,
-                                                ^dut.u_bank.u_retry.drain_rd_q, ^dut.u_bank.u_retry.drain_wr_q} &&
-          dut.u_bank.u_retry.retry_head_copy_q == retry_dut_head &&
-          dut.u_bank.u_retry.drain_read_q == dut.u_bank.complete_s2 &&
-          (!retry_dut_head || !(^dut.u_bank.u_retry.u_retry_ram.rdata_q)) &&
-          (!dut.u_bank.complete_s2 || !(^dut.u_bank.u_retry.u_drain_ram.rdata_q)) &&
-          (!drain_valid || !(^dut.u_bank.u_retry.u_drain_ram.mem[out_wr_q])));
+          dut.u_bank.u_retry.u_retry_queue.u_par.parity_q ==
+              {^dut.u_bank.u_retry.u_retry_queue.level_q, ^retry_dut_rd, ^retry_dut_wr} &&
+          dut.u_bank.u_retry.u_drain_queue.u_par.parity_q ==
+              {^dut.u_bank.u_retry.u_drain_queue.level_q, ^dut.u_bank.u_retry.u_drain_queue.rd_q,
+               ^dut.u_bank.u_retry.u_drain_queue.wr_q} &&
+          dut.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q == retry_dut_head &&
+          dut.u_bank.u_retry.u_drain_queue.held_q == dut.u_bank.complete_s2 &&
+          (!retry_dut_head || !(^dut.u_bank.u_retry.u_retry_queue.u_ram.rdata_q)) &&
+          (!dut.u_bank.complete_s2 || !(^dut.u_bank.u_retry.u_drain_queue.u_ram.rdata_q)) &&
+          (!drain_valid || !(^dut.u_bank.u_retry.u_drain_queue.u_ram.mem[out_wr_q])));
       helper_retry_due: assert (retry_wait_q < 2 || retry_issue);
     end
   end
@@ -721,17 +740,23 @@ module fv_cmd_sched (
       helper_log_age: assert (!log_owed_q || bound_age_q != 0);
       helper_settle: assert ((settle_q == 0 || (!seen_q && !done_stage_q[0])) &&
                              (settle_q < 2'd2 || (!done_stage_q[1] && (!log_owed_q || bound_age_q == 2'd1))));
-      helper_older: assert (abort_q || dut.u_bound.tile_older_q == tile_older_q);
+      helper_last_issue: assert (dut.u_bank.last_issue_q == newest &&
+                                 (!(job_valid && !job_new) || newest_q == job_bank) &&
+                                 (!(feed_cnt_q == 2'd1 && (!job_valid || job_new)) || newest_q == feed_bank_q[0]) &&
+                                 (!(feed_cnt_q == 2'd2 && (!job_valid || job_new)) || newest_q == feed_bank_q[1]));
+      helper_seen_disarmed: assert (!seen_q || !tile_armed_q[seen_bank_q]);
+      helper_taken: assert (dut.u_bound.tile_taken_q[0] == (seen_q && !seen_bank_q && !abort_q) &&
+                            dut.u_bound.tile_taken_q[1] == (seen_q && seen_bank_q && !abort_q));
       helper_accept: assert (!(seen_q && !abort_q) || dut.u_bank.vrd_accept_s1);
-      helper_parity: assert (dut.u_bank.bank_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
-                             dut.u_bank.bank_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
+      helper_parity: assert (dut.u_bank.u_par.state_parity_q[0] == ^dut.u_bank.bank_state_q[0] &&
+                             dut.u_bank.u_par.state_parity_q[1] == ^dut.u_bank.bank_state_q[1]);
       helper_check: assert (!dut.u_bank.tmo_wait_q || !dut.u_bank.tmo_check_q);
 
       helper_nest: assert (dut.u_sched.iss_group == dut.u_sched.copy_group && dut.u_sched.iss_tile == dut.u_sched.copy_tile &&
                            dut.u_sched.iss_index == dut.u_sched.copy_index && dut.u_sched.iss_oy == dut.u_sched.copy_oy &&
                            dut.u_sched.iss_ox == dut.u_sched.copy_ox);
-      helper_written: assert (dut.u_sched.ctx_written_q[0] == dut.u_sched.ctx_written_copy_q[0] &&
-                              dut.u_sched.ctx_written_q[1] == dut.u_sched.ctx_written_copy_q[1]);
+      helper_written: assert (dut.u_sched.ctx_written_q[0] == dut.u_sched.u_nest_par.written_copy_q[0] &&
+                              dut.u_sched.ctx_written_q[1] == dut.u_sched.u_nest_par.written_copy_q[1]);
     end
   end
   // every tile of a k-group is unissued, held in a record or written, and a k-group with a
@@ -823,6 +848,7 @@ module fv_cmd_sched (
       reach_fault_uncorrectable: cover (fault_uncorr);
       reach_tile_bound: cover (bound_passed && (|dut.tile_pass));
       reach_stall_bound: cover (bound_passed && dut.stall_pass);
+      reach_end_armed: cover (vrd_take && !abort_i && tile_end_armed_q[vrd_bank]);
     end
   end
 

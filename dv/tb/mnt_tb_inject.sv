@@ -404,6 +404,99 @@ module mnt_tb_inject #(
     endcase
   endtask
 
+  // one bit of the second sequence copy's count of passes left, deposited while its tile is open
+  task automatic seq2_count_flip(int bit_index, output logic [15:0] old, output logic [15:0] now,
+                                 output bit ok);
+    logic [15:0] flipped;
+    ok  = 1'b0;
+    old = 16'(tb.dut.u_array.u_seq.left_count_q);
+    now = old;
+    if (tb.dut.u_array.u_seq.left_open_q !== 1'b1) return;
+    if (bit_index < 0 || bit_index >= PASS_W) return;
+    flipped = old ^ (16'h1 << bit_index);
+`ifndef VERILATOR
+    tb.dut.u_array.u_seq.left_count_q = flipped[PASS_W-1:0];
+`endif
+    now = 16'(tb.dut.u_array.u_seq.left_count_q);
+    ok  = now != old;
+  endtask
+
+  // The sideband line between the head check and the check point. A pixel in stage s has passed
+  // the head, which looks at stage ARR_OUT_LAT, and reaches the check point at stage
+  // ARR_OUT_LAT + N. The stage nearest the head that holds a valid pixel is taken.
+  int side_stage;
+  logic side_old;
+  logic side_now;
+  bit side_done;
+  event side_fire;
+
+  for (genvar s = ARR_OUT_LAT + 1; s <= ARR_OUT_LAT + N; s++) begin : g_side_mid
+    always @(side_fire)
+      if (side_stage == s) begin
+        side_old = tb.dut.u_array.g_side[s].bank_q;
+`ifndef VERILATOR
+        tb.dut.u_array.g_side[s].bank_q = !side_old;
+`endif
+        side_now  = tb.dut.u_array.g_side[s].bank_q;
+        side_done = 1'b1;
+      end
+  end
+
+  function automatic int side_mid_stage();
+    for (int s = ARR_OUT_LAT + 1; s <= ARR_OUT_LAT + N; s++)
+      if (tb.dut.u_array.side_valid[s] === 1'b1) return s;
+    return -1;
+  endfunction
+
+  // bank of the pixel that side_bank_mid_flip would flip now, or -1
+  function automatic int side_mid_bank();
+    int stage;
+    stage = side_mid_stage();
+    if (stage < 0) return -1;
+    return int'(tb.dut.u_array.side_bank[stage]);
+  endfunction
+
+  // tile pixel index of that pixel, or -1
+  function automatic int side_mid_pixel();
+    int stage;
+    stage = side_mid_stage();
+    if (stage < 0) return -1;
+    return int'(tb.dut.u_array.side_pixel[stage*PIX_W+:PIX_W]);
+  endfunction
+
+  // called after a falling edge, so the pixel keeps the flipped bank up to the check point
+  task automatic side_bank_mid_flip(output bit ok);
+    ok = 1'b0;
+    side_stage = side_mid_stage();
+    if (side_stage < 0) return;
+    side_done = 1'b0;
+    side_old  = 1'b0;
+    side_now  = 1'b0;
+    ->side_fire;
+    fork
+      wait (side_done);
+      #1;
+    join_any
+    disable fork;
+    ok = side_done && side_now !== side_old;
+  endtask
+
+  // from the output stage's take of a drain job of this bank to its last read of the bank
+  function automatic bit acc_bank_draining(int bank);
+    return (tb.dut.u_out.u_walk.next_valid_q === 1'b1 &&
+            tb.dut.u_out.u_walk.next_bank_q === 1'(bank)) ||
+        (tb.dut.u_out.u_walk.act_valid_q === 1'b1 &&
+         tb.dut.u_out.u_walk.act_bank_q === 1'(bank)) ||
+        (tb.dut.u_out.u_walk.rd_en_q === 1'b1 && tb.dut.u_out.u_walk.rd_bank_q === 1'(bank));
+  endfunction
+
+  // next pixel that the output stage reads from this bank, or -1 while it walks no tile of it
+  function automatic int acc_drain_pixel(int bank);
+    if (tb.dut.u_out.u_walk.act_valid_q !== 1'b1 || tb.dut.u_out.u_walk.act_bank_q !== 1'(bank))
+      return -1;
+    return int'(tb.dut.u_out.u_walk.act_pixel_q);
+  endfunction
+
 
   // The weight loader's load state: commit position, landing pointers, request and command
   // registers. Every name of it is in this block.
@@ -680,20 +773,20 @@ module mnt_tb_inject #(
 
   function automatic int retry_width(int field);
     case (field)
-      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q);
-      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
-      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q);
-      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[0]);
-      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_q);
-      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q);
-      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q);
-      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q);
-      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
-      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q);
-      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[0]);
-      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q);
+      RETRY_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.wr_q);
+      RETRY_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q);
+      RETRY_STORED: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q);
+      RETRY_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.parity_q);
+      RETRY_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.mem[0]);
+      RETRY_HEAD: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q);
+      RETRY_HEAD_COPY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q);
+      RETRY_HEAD_ENTRY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.rdata_q);
+      DRAIN_WR_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.wr_q);
+      DRAIN_RD_PTR: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q);
+      DRAIN_LEVEL: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q);
+      DRAIN_PARITY: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_par.parity_q);
+      DRAIN_SLOT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.mem[0]);
+      DRAIN_OUT: return $bits(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.rdata_q);
       default: return 0;
     endcase
   endfunction
@@ -701,24 +794,24 @@ module mnt_tb_inject #(
   // stored retries, the head flag, drained tiles not yet reported and a drain record just read,
   // sampled in the middle of a cycle
   function automatic int retry_stored();
-    return int'(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q);
+    return int'(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q);
   endfunction
 
   function automatic bit retry_head();
-    return tb.dut.u_cmd.u_bank.u_retry.retry_head_q;
+    return tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q;
   endfunction
 
   function automatic int drain_level();
-    return int'(tb.dut.u_cmd.u_bank.u_retry.drain_level_q);
+    return int'(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q);
   endfunction
 
   function automatic bit drain_read();
-    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q;
+    return tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.held_q;
   endfunction
 
   // the drain record just read belongs to a failed drain re-check, and its retry is pushed now
   function automatic bit drain_fault_read();
-    return tb.dut.u_cmd.u_bank.u_retry.drain_read_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
+    return tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.held_q && tb.dut.u_cmd.u_bank.complete_fault_s2;
   endfunction
 
   // one bit flip, deposited, of a retry or drain record field
@@ -731,26 +824,26 @@ module mnt_tb_inject #(
     now = '0;
     bits = 0;
     case (field)
-      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_wr_q)
-      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q)
-      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_stored_q)
-      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_parity_q)
+      RETRY_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.wr_q)
+      RETRY_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q)
+      RETRY_STORED: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.level_q)
+      RETRY_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.parity_q)
       RETRY_SLOT: begin
-        slot = int'(tb.dut.u_cmd.u_bank.u_retry.retry_rd_q);
-        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.mem[slot])
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.rd_q);
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.mem[slot])
       end
-      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_q)
-      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.retry_head_copy_q)
-      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_ram.rdata_q)
-      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_wr_q)
-      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q)
-      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_level_q)
-      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.drain_parity_q)
+      RETRY_HEAD: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.held_q)
+      RETRY_HEAD_COPY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_par.g_copy.copy_q)
+      RETRY_HEAD_ENTRY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_retry_queue.u_ram.rdata_q)
+      DRAIN_WR_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.wr_q)
+      DRAIN_RD_PTR: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q)
+      DRAIN_LEVEL: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.level_q)
+      DRAIN_PARITY: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_par.parity_q)
       DRAIN_SLOT: begin
-        slot = int'(tb.dut.u_cmd.u_bank.u_retry.drain_rd_q);
-        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.mem[slot])
+        slot = int'(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.rd_q);
+        `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.mem[slot])
       end
-      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_ram.rdata_q)
+      DRAIN_OUT: `MNT_FLIP(tb.dut.u_cmd.u_bank.u_retry.u_drain_queue.u_ram.rdata_q)
       default: ;
     endcase
   endtask
@@ -790,7 +883,7 @@ module mnt_tb_inject #(
       26: return $bits(tb.dut.u_cmd.u_desc.last_pixels_o);
       27: return $bits(tb.dut.u_cmd.u_desc.step_rows_o);
       28: return $bits(tb.dut.u_cmd.u_desc.step_cols_o);
-      29: return $bits(tb.dut.u_cmd.u_desc.cfg_parity_q);
+      29: return $bits(tb.dut.u_cmd.u_desc.u_par.parity_q);
       30: return $bits(tb.dut.u_cmd.u_desc.layer_id_q);
       default: return 0;
     endcase
@@ -798,7 +891,7 @@ module mnt_tb_inject #(
 
   // the layer's configuration is live from its start pulse to its end
   function automatic bit cfg_live();
-    return tb.dut.u_cmd.u_desc.cfg_live_q;
+    return |tb.dut.u_cmd.u_desc.u_par.live_q;
   endfunction
 
   // one bit flip, deposited, of a configuration field
@@ -839,7 +932,7 @@ module mnt_tb_inject #(
       26: `MNT_FLIP(tb.dut.u_cmd.u_desc.last_pixels_o)
       27: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_rows_o)
       28: `MNT_FLIP(tb.dut.u_cmd.u_desc.step_cols_o)
-      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.cfg_parity_q)
+      29: `MNT_FLIP(tb.dut.u_cmd.u_desc.u_par.parity_q)
       30: `MNT_FLIP(tb.dut.u_cmd.u_desc.layer_id_q)
       default: ;
     endcase
@@ -918,5 +1011,547 @@ module mnt_tb_inject #(
     end
   endtask
 
+  // Output stage: the stored parameters, the requantization lanes, the raw word register and the
+  // beat sideband. Each flip waits for a negative edge at which its register holds a valid value,
+  // so the value is used at the next rising edge. Verilator refuses these writes and forces, so
+  // there a flip or force does nothing and returns ok = 0 (old equal to now for a parameter).
+  localparam int OUT_HALF = N / 2;
+  localparam int OUT_QUARTER = N / 4;
+  localparam int OUT_WAIT_MAX = 20_000;
+
+  // beats that left the lanes with a failed output check, counted from the start of the run
+  int out_bad_beats = 0;
+  always @(posedge tb.clk)
+    if (tb.dut.u_out.beat_push === 1'b1 && tb.dut.u_out.beat_bad === 1'b1) out_bad_beats++;
+
+  // the output stage's bound checker, whose fault-free properties an injection breaks on purpose
+  task automatic out_checks(bit on);
+    if (on) $asserton(0, tb.dut.u_out);
+    else $assertoff(0, tb.dut.u_out);
+  endtask
+
+  // waits for a negative edge at which bit `stage` of the int8 valid line, or the raw word
+  // register (stage 0), holds a value; returns 0 after OUT_WAIT_MAX cycles without one
+  task automatic out_wait_valid(int stage, output bit found);
+    found = 1'b0;
+    for (int cycle = 0; cycle < OUT_WAIT_MAX && !found; cycle++) begin
+      @(negedge tb.clk);
+      if (stage == 0) found = (tb.dut.u_out.raw_valid_s1 === 1'b1);
+      else found = (tb.dut.u_out.int_valid_q[stage] === 1'b1);
+    end
+  endtask
+
+  // one bit of a field, the stage's registers counted in declaration order, flipped in place
+  int out_index;
+  int out_bits;
+  bit out_ok;
+  bit out_done;
+  logic [127:0] out_old;
+  logic [127:0] out_now;
+
+`ifdef VERILATOR
+  `define MNT_OUT_FLIP(target) \
+    begin \
+      out_bits = out_bits + $bits(target); \
+    end
+  `define MNT_OUT_FLIP_BIT(target) \
+    begin \
+      out_bits = out_bits + 1; \
+    end
+`else
+  `define MNT_OUT_FLIP_BIT(target) \
+    begin \
+      if (!out_ok && out_index == 0) begin \
+        out_old = 128'(target); \
+        target = ~target; \
+        out_now = 128'(target); \
+        out_ok = 1'b1; \
+      end else if (!out_ok) begin \
+        out_index = out_index - 1; \
+      end \
+      out_bits = out_bits + 1; \
+    end
+  `define MNT_OUT_FLIP(target) \
+    begin \
+      if (!out_ok && out_index >= 0 && out_index < $bits(target)) begin \
+        out_old = 128'(target); \
+        target[out_index] = ~target[out_index]; \
+        out_now = 128'(target); \
+        out_ok = 1'b1; \
+      end else if (!out_ok) begin \
+        out_index = out_index - $bits(target); \
+      end \
+      out_bits = out_bits + $bits(target); \
+    end
+`endif
+
+  // lane flips: stage 1 to 9 the datapath registers of that stage, 11 to 19 the lane check's
+  // registers that travel with the value of stage 1 to 9
+  int out_lane_req;
+  int out_stage_req;
+  event out_lane_fire;
+
+  // lane forces: 0 the adder's sum, 1 the product into its register, 2 the shifter's output
+  int out_unit_req;
+  logic [32:0] out_sum_force;
+  logic [63:0] out_product_force;
+  logic [64:0] out_fine_force;
+  logic [63:0] out_mask;
+  event out_force_on;
+  event out_force_off;
+
+  for (genvar j = 0; j < OUT_HALF; j++) begin : g_out_lane
+    always @(out_lane_fire)
+      if (out_lane_req == j) begin
+        case (out_stage_req)
+          1: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.acc_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.bias_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.mult_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s1)
+          end
+          2: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.mult_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s2)
+          end
+          3: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.low_low_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.low_high_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.high_low_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.high_high_s3)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s3)
+          end
+          4: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.low_low_s4)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.mid_s4)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.high_high_s4)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s4)
+          end
+          5: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.prod_low_s5)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.prod_high_s5)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s5)
+          end
+          6: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.prod_s6)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.shift_s6)
+          end
+          7: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.coarse_s7)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine_s7)
+          end
+          8: `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine_s8)
+          9: `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_lane.byte_s9)
+          11: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.acc_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.bias_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.mult_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_res_s1)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_s1)
+          end
+          12: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.sum_res_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.mult_res_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_res_s2)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_s2)
+          end
+          13, 14, 15, 16: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.prod_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[out_stage_req-10])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[out_stage_req-10])
+          end
+          17, 18: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.prod_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.rem_res_q[out_stage_req-10])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[out_stage_req-10])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[out_stage_req-10])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[out_stage_req-10])
+          end
+          19: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.byte_s9)
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[9])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[9])
+          end
+          default: ;
+        endcase
+        out_done = 1'b1;
+      end
+
+`ifndef VERILATOR
+    always @(out_force_on)
+      if (out_lane_req == j) begin
+        case (out_unit_req)
+          0: begin
+            out_sum_force = tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum ^ out_mask[32:0];
+            force tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum = out_sum_force;
+          end
+          1: begin
+            out_product_force = tb.dut.u_out.g_lane[j].u_qlane.u_lane.product ^ out_mask;
+            force tb.dut.u_out.g_lane[j].u_qlane.u_lane.product = out_product_force;
+          end
+          2: begin
+            out_fine_force = tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine ^ {1'b0, out_mask};
+            force tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine = out_fine_force;
+          end
+          default: ;
+        endcase
+        out_done = 1'b1;
+      end
+
+    always @(out_force_off)
+      if (out_lane_req == j) begin
+        release tb.dut.u_out.g_lane[j].u_qlane.u_lane.sum;
+        release tb.dut.u_out.g_lane[j].u_qlane.u_lane.product;
+        release tb.dut.u_out.g_lane[j].u_qlane.u_lane.fine;
+      end
+`endif
+  end
+
+  // one bit of a register of stage `stage` (1 to 9, or 11 to 19 for the lane check) of lane
+  // `lane`, flipped while the stage holds a valid value; bits is the width of the stage's
+  // registers together, old and now give the 128-bit window of the register that holds the bit
+  task automatic out_lane_flip(int lane, int stage, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output int bits, output bit ok);
+    bit found;
+    out_wait_valid(stage > 10 ? stage - 10 : stage, found);
+    out_lane_req = lane;
+    out_stage_req = found ? stage : 0;
+    out_index = bit_index;
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_done = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    ->out_lane_fire;
+    fork
+      wait (out_done);
+      #1;
+    join_any
+    disable fork;
+    old = out_old;
+    now = out_now;
+    bits = out_bits;
+    ok = out_ok;
+  endtask
+
+  // The output of a lane's adder (unit 0, 33 bits), multiplier product into its register (unit 1,
+  // 64 bits) or shifter (unit 2, 65 bits) XOR mask for `cycles` evaluations, each one taken by
+  // the next stage. ok is 0 when no valid value came or the lane does not exist.
+  task automatic out_lane_force(int lane, int unit, logic [63:0] xor_mask, int cycles,
+                                output bit ok);
+    bit found;
+    ok = 1'b0;
+`ifndef VERILATOR
+    if (lane < 0 || lane >= OUT_HALF || unit < 0 || unit > 2) return;
+    for (int done = 0; done < cycles; done++) begin
+      out_wait_valid(unit == 0 ? 1 : (unit == 1 ? 5 : 7), found);
+      if (!found) return;
+      out_lane_req = lane;
+      out_unit_req = unit;
+      out_mask = xor_mask;
+      out_done = 1'b0;
+      ->out_force_on;
+      wait (out_done);
+      @(posedge tb.clk);
+      #1;
+      ->out_force_off;
+      ok = 1'b1;
+    end
+`endif
+  endtask
+
+  // one bit of the raw word register while it holds a raw beat
+  task automatic out_raw_flip(int bit_index, output logic [127:0] old, output logic [127:0] now,
+                              output int bits, output bit ok);
+    bit found;
+    out_index = bit_index;
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    out_wait_valid(0, found);
+    if (found) `MNT_OUT_FLIP(tb.dut.u_out.raw_data_s1)
+    old = out_old;
+    now = out_now;
+    bits = out_bits;
+    ok = out_ok;
+  endtask
+
+  // One bit of the beat sideband while it holds a valid value: field 0 a strobe (bit_index is the
+  // channel, or the byte of a raw beat), 1 the request-last flag, 2 the half flag (the end-of-pixel
+  // flag of a raw beat), 3 the tile-last flag. An int8 value is flipped in the first stage of the
+  // lane sideband, a raw beat in the raw beat registers.
+  task automatic out_meta_flip(int field, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output int bits, output bit ok);
+    bit found;
+    bit raw;
+    raw = (tb.dut.u_out.cmd_cfg_raw_i === 1'b1);
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    out_wait_valid(raw ? 0 : 1, found);
+    if (found && raw) begin
+      out_index = bit_index;
+      case (field)
+        0: `MNT_OUT_FLIP(tb.dut.u_out.raw_strb_s1)
+        1: `MNT_OUT_FLIP_BIT(tb.dut.u_out.raw_last_s1)
+        2: `MNT_OUT_FLIP_BIT(tb.dut.u_out.raw_end_s1)
+        3: `MNT_OUT_FLIP_BIT(tb.dut.u_out.raw_tile_last_s1)
+        default: ;
+      endcase
+    end else if (found) begin
+      case (field)
+        0: out_index = bit_index;
+        1: out_index = N + 1;
+        2: out_index = N;
+        3: out_index = N + 2;
+        default: out_index = -1;
+      endcase
+      `MNT_OUT_FLIP(tb.dut.u_out.int_meta_q[1])
+    end
+    old = out_old;
+    now = out_now;
+    bits = out_bits;
+    ok = out_ok;
+  endtask
+
+  // One bit of a stored parameter of output channel `channel` (0 bias, 1 multiplier, 2 shift),
+  // flipped at once and without its code. Channel c of any k-group g = c / N sits in buffer g mod
+  // 2 at position c mod N. old and now are the 32-bit value, or the 6-bit shift.
+  task automatic out_param_flip(int field, int channel, int bit_index, output logic [127:0] old,
+                                output logic [127:0] now);
+    int position;
+    int slot;
+    int buffer;
+    buffer = (channel / N) % 2;
+    position = channel % N;
+    slot = buffer * 4 + position / OUT_QUARTER;
+    old = '0;
+    now = '0;
+    case (field)
+      0: begin
+        old = 128'(tb.dut.u_out.u_param.bias_q[slot][(position%OUT_QUARTER)*32+:32]);
+        now = old ^ (128'(1) << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_out.u_param.bias_q[slot][(position%OUT_QUARTER)*32+:32] = now[31:0];
+`endif
+      end
+      1: begin
+        old = 128'(tb.dut.u_out.u_param.mult_q[slot][(position%OUT_QUARTER)*32+:32]);
+        now = old ^ (128'(1) << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_out.u_param.mult_q[slot][(position%OUT_QUARTER)*32+:32] = now[31:0];
+`endif
+      end
+      2: begin
+        old = 128'(tb.dut.u_out.u_param.shift_q[buffer][position*6+:6]);
+        now = old ^ (128'(1) << bit_index);
+`ifndef VERILATOR
+        tb.dut.u_out.u_param.shift_q[buffer][position*6+:6] = now[5:0];
+`endif
+      end
+      default: ;
+    endcase
+`ifdef VERILATOR
+    now = old;
+`endif
+  endtask
+
+  `undef MNT_OUT_FLIP
+  `undef MNT_OUT_FLIP_BIT
+
+
+  // The feeder's tile-last report as the command processor sees it, changed for one report.
+  // tile_fed_drop(1) holds the next report low and counts it in tile_fed_dropped once done, and
+  // tile_fed_drop(0) withdraws a drop that has not been made.
+  bit fed_drop_armed;
+  int tile_fed_dropped;
+  logic fed_bank_forced;
+
+  task automatic tile_fed_drop(bit on);
+    fed_drop_armed = on;
+  endtask
+
+  always @(negedge tb.clk) begin
+    if (fed_drop_armed && tb.dut.act_cmd_tile_fed === 1'b1) begin
+      fed_drop_armed = 1'b0;
+      force tb.dut.act_cmd_tile_fed = 1'b0;
+      @(negedge tb.clk);
+      release tb.dut.act_cmd_tile_fed;
+      tile_fed_dropped++;
+    end
+  end
+
+  // the bank of the next report, inverted for its one cycle
+  task automatic tile_fed_bank_flip();
+    @(negedge tb.clk iff tb.dut.act_cmd_tile_fed === 1'b1);
+    fed_bank_forced = !tb.dut.act_cmd_tile_fed_bank;
+    force tb.dut.act_cmd_tile_fed_bank = fed_bank_forced;
+    @(negedge tb.clk);
+    release tb.dut.act_cmd_tile_fed_bank;
+  endtask
+
+  // the first copy of the configuration check's enable, deposited; Verilator refuses the write,
+  // so there the task flips nothing and returns old equal to now
+  task automatic cfg_live_flip(output logic old, output logic now);
+    old = tb.dut.u_cmd.u_desc.u_par.live_q[0];
+    now = old;
+`ifndef VERILATOR
+    now = !old;
+    tb.dut.u_cmd.u_desc.u_par.live_q[0] = now;
+`endif
+  endtask
+
   `undef MNT_FLIP
+
+  // Write buffer and the DMA's write data register. A Verilator build refuses testbench writes
+  // into registers that the design assigns, so there a flip is made only in the buffer memory and
+  // at the write data port, and ok is 0 otherwise.
+
+  localparam int BUF_DATA = 0;
+  localparam int BUF_STROBE = 1;
+  localparam int BUF_LAST = 2;
+  localparam int BUF_CODE = 3;
+  localparam int BEAT_W = 8 * N + N + 1 + N + 1;
+  localparam int BUF_DEPTH = 2 * AXI_LEN_MAX;
+
+  // field of a buffered beat as {lsb, width}
+  function automatic int buf_field_lsb(int field);
+    case (field)
+      BUF_DATA: return 0;
+      BUF_STROBE: return 8 * N;
+      BUF_LAST: return 9 * N;
+      default: return 9 * N + 1;
+    endcase
+  endfunction
+
+  function automatic int buf_field_width(int field);
+    case (field)
+      BUF_DATA: return 8 * N;
+      BUF_STROBE: return N;
+      BUF_LAST: return 1;
+      BUF_CODE: return N + 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // One bit of a beat that waits in the write buffer, at the negative edge of the call. The beat
+  // is the oldest one still in the buffer memory, or the first head register when the memory
+  // holds none that is not already read. ok is 0 when the buffer holds no beat.
+  task automatic out_buf_flip(int field, int bit_index, output logic [127:0] old,
+                              output logic [127:0] now, output bit ok);
+    logic [BEAT_W-1:0] beat;
+    logic [1023:0] wide;
+    int lsb;
+    int width;
+    int slot;
+    bit in_memory;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    lsb = buf_field_lsb(field);
+    width = buf_field_width(field);
+    if (bit_index < 0 || bit_index >= width) return;
+    in_memory = tb.dut.u_out.u_wr.u_beat_fifo.wr_ptr_q != tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q;
+    if (in_memory) begin
+      slot = int'(tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q) % BUF_DEPTH;
+      beat = tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot];
+    end else begin
+`ifdef VERILATOR
+      return;
+`else
+      if (tb.dut.u_out.u_wr.u_beat_fifo.head_cnt_q == 0) return;
+      beat = tb.dut.u_out.u_wr.u_beat_fifo.head0_q;
+`endif
+    end
+    wide = 1024'(beat >> lsb) & ((1024'(1) << width) - 1);
+    old = 128'(wide >> (bit_index / 128 * 128));
+    beat[lsb+bit_index] = !beat[lsb+bit_index];
+    wide = 1024'(beat >> lsb) & ((1024'(1) << width) - 1);
+    now = 128'(wide >> (bit_index / 128 * 128));
+    if (in_memory) tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot] = beat;
+`ifndef VERILATOR
+    else tb.dut.u_out.u_wr.u_beat_fifo.head0_q = beat;
+`endif
+    ok = 1'b1;
+  endtask
+
+  localparam int WREG_DATA = 0;
+  localparam int WREG_STROBE = 1;
+  localparam int WREG_TAKE_MAX = 100000;
+
+  // the beat at the DMA's client port, forced for the one edge that takes it
+  logic [8*N-1:0] wd_data_forced;
+  logic [  N-1:0] wd_strb_forced;
+
+  // One bit of the DMA's write data register. With while_presented set, the register is flipped
+  // at the negative edge of the call while its beat waits for WREADY, and ok is 0 when no beat
+  // waits. Otherwise the bit is flipped at the register's input, at the first negative edge after
+  // the call that is followed by a take, within WREG_TAKE_MAX cycles.
+  task automatic dma_wreg_flip(int field, int bit_index, bit while_presented,
+                               output logic [127:0] old, output logic [127:0] now, output bit ok);
+    int width;
+    int n;
+    ok = 1'b0;
+    old = '0;
+    now = '0;
+    width = (field == WREG_DATA) ? 8 * N : (field == WREG_STROBE) ? N : 0;
+    if (bit_index < 0 || bit_index >= width) return;
+    if (while_presented) begin
+`ifndef VERILATOR
+      if (tb.dut.u_dma.u_wr.w_valid_q !== 1'b1 || tb.dut.axi_wready_i !== 1'b0) return;
+      if (field == WREG_DATA) begin
+        old = 128'(tb.dut.u_dma.u_wr.w_data_q >> (bit_index / 128 * 128));
+        tb.dut.u_dma.u_wr.w_data_q[bit_index] = !tb.dut.u_dma.u_wr.w_data_q[bit_index];
+        now = 128'(tb.dut.u_dma.u_wr.w_data_q >> (bit_index / 128 * 128));
+      end else begin
+        old = 128'(tb.dut.u_dma.u_wr.w_strb_q);
+        tb.dut.u_dma.u_wr.w_strb_q[bit_index] = !tb.dut.u_dma.u_wr.w_strb_q[bit_index];
+        now = 128'(tb.dut.u_dma.u_wr.w_strb_q);
+      end
+      ok = 1'b1;
+`endif
+      return;
+    end
+    n = 0;
+    do begin
+      @(negedge tb.clk);
+      n++;
+    end while (tb.dut.u_dma.u_wr.send_go !== 1'b1 && n < WREG_TAKE_MAX);
+    if (tb.dut.u_dma.u_wr.send_go !== 1'b1) return;
+    wd_data_forced = tb.dut.out_dma_wd_data;
+    wd_strb_forced = tb.dut.out_dma_wd_strb;
+    if (field == WREG_DATA) begin
+      old = 128'(wd_data_forced >> (bit_index / 128 * 128));
+      wd_data_forced[bit_index] = !wd_data_forced[bit_index];
+      now = 128'(wd_data_forced >> (bit_index / 128 * 128));
+    end else begin
+      old = 128'(wd_strb_forced);
+      wd_strb_forced[bit_index] = !wd_strb_forced[bit_index];
+      now = 128'(wd_strb_forced);
+    end
+    force tb.dut.out_dma_wd_data = wd_data_forced;
+    force tb.dut.out_dma_wd_strb = wd_strb_forced;
+    @(negedge tb.clk);
+    release tb.dut.out_dma_wd_data;
+    release tb.dut.out_dma_wd_strb;
+    ok = 1'b1;
+  endtask
+
+  // the bound checkers of the output stage and the DMA, whose beat code and write data
+  // assertions a flip above breaks on purpose
+  task automatic wbuf_checks(bit on);
+    if (on) begin
+      $asserton(0, tb.dut.u_out);
+      $asserton(0, tb.dut.u_dma);
+    end else begin
+      $assertoff(0, tb.dut.u_out);
+      $assertoff(0, tb.dut.u_dma);
+    end
+  endtask
+
 endmodule

@@ -65,6 +65,7 @@ module mnt_cmd_chk #(
     input logic [            8:0] out_cmd_written_kgroup_i,
     input logic                   out_cmd_drain_fault_i,
     input logic [$clog2(8*N)-1:0] out_cmd_drain_fault_pixel_i,
+    input logic [            1:0] out_cmd_drain_fault_src_i,
 
     input logic [ 4:0] queue_level,
     input logic        queue_pop,
@@ -80,6 +81,7 @@ module mnt_cmd_chk #(
     input logic [ 1:0] bank_record_good,
     input logic [ 1:0] bank_retry,
     input logic        cfg_fault,
+    input logic [ 1:0] cfg_live,
     input logic        log_pop,
     input logic        layer_end,
     input logic        reject
@@ -429,10 +431,12 @@ module mnt_cmd_chk #(
   // a drain fault is logged as a CHECKER entry of the drain re-check, then retried, or ends
   // the layer as uncorrectable on the second attempt
   localparam logic [31:0] DRAIN_SYNDROME = 32'(1) << CHK_SRC_DRAIN;
+  localparam logic [31:0] OUTPUT_SYNDROME = 32'(1) << CHK_SRC_OUTPUT;
   logic [3:1] fault_q;
   logic [3:1] second_q;
   logic [2:1] abort_q;
   logic [PIX_W-1:0] fault_pixel_q[1:2];
+  logic [1:0] fault_src_q[1:2];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q  <= '0;
@@ -444,6 +448,8 @@ module mnt_cmd_chk #(
       abort_q <= {abort_q[1], cmd_abort_o};
       fault_pixel_q[1] <= out_cmd_drain_fault_pixel_i;
       fault_pixel_q[2] <= fault_pixel_q[1];
+      fault_src_q[1] <= out_cmd_drain_fault_src_i;
+      fault_src_q[2] <= fault_src_q[1];
     end
   end
 
@@ -453,7 +459,8 @@ module mnt_cmd_chk #(
   assert property (out_cmd_drain_fault_i && !cmd_abort_o |-> out_order.size() > 0);
   a_drain_fault_log :
   assert property (fault_q[2] |-> abort_q[1] || cmd_abort_o ||
-      (log_push && log_push_kind == VRD_CHECKER && log_push_syndrome == DRAIN_SYNDROME &&
+      (log_push && log_push_kind == VRD_CHECKER && log_push_syndrome ==
+       ((fault_src_q[2][0] ? DRAIN_SYNDROME : 0) | (fault_src_q[2][1] ? OUTPUT_SYNDROME : 0)) &&
        log_push_retry == second_q[2] && log_push_pixel[PIX_W-1:0] == fault_pixel_q[2]));
   a_drain_fault_uncorr :
   assert property (fault_q[3] && second_q[3] |-> fault_o || abort_q[1] || abort_q[2]);
@@ -471,6 +478,10 @@ module mnt_cmd_chk #(
       bank_record_good[1] && bank_retry[1] == bank_second[1]);
   a_cfg_parity_good :
   assert property (running_q |-> !cfg_fault);
+  a_cfg_live_pair :
+  assert property (cfg_live[0] == cfg_live[1]);
+  a_cfg_live_on :
+  assert property (running_q |-> cfg_live == 2'b11);
 
   // fault output
   a_fault_sticky :
@@ -591,6 +602,7 @@ bind mnt_cmd mnt_cmd_chk #(
     .out_cmd_written_kgroup_i(out_cmd_written_kgroup_i),
     .out_cmd_drain_fault_i(out_cmd_drain_fault_i),
     .out_cmd_drain_fault_pixel_i(out_cmd_drain_fault_pixel_i),
+    .out_cmd_drain_fault_src_i(out_cmd_drain_fault_src_i),
     .queue_level(queue_level),
     .queue_pop(queue_pop),
     .log_level(log_level),
@@ -600,11 +612,12 @@ bind mnt_cmd mnt_cmd_chk #(
     .log_push_pixel(log_push_pixel),
     .log_push_syndrome(log_push_syndrome),
     .retry_push(u_bank.retry_push),
-    .retry_stored(u_bank.u_retry.retry_stored_q),
+    .retry_stored(u_bank.u_retry.retry_stored),
     .retry_check(u_bank.retry_check),
     .bank_record_good(u_bank.record_good),
     .bank_retry(u_bank.bank_retry_q),
     .cfg_fault(cfg_fault),
+    .cfg_live(u_desc.u_par.live_q),
     .log_pop(log_pop),
     .layer_end(layer_end),
     .reject(reject)

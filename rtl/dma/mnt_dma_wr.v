@@ -19,6 +19,10 @@ module mnt_dma_wr #(
     output wire           wd_ready_o,
     input  wire [8*N-1:0] wd_data_i,
     input  wire [  N-1:0] wd_strb_i,
+    input  wire           wd_last_i,
+    input  wire [    N:0] wd_code_i,
+    output wire           wd_in_bad_o,
+    output wire           wd_reg_bad_o,
     output wire           done_o,
 
     output wire [   31:0] axi_awaddr_o,
@@ -108,11 +112,10 @@ module mnt_dma_wr #(
   wire [LEN_W-1:0] req_first_len = req_cross ? ~req_beat[LEN_W-1:0] : req_len_i;
   wire [PAGE_NUM_W-1:0] req_next_page = req_addr_i[ADDR_W-1:PAGE_SHIFT] + 1'b1;
 
-  // parity of each part follows from the parity of the request
-  wire req_par = ^{req_addr_i[ADDR_W-1:BEAT_SHIFT], req_len_i};
-  wire req_first_par = req_par ^ (^req_len_i) ^ (^req_first_len);
-  wire req_rest_par = req_par ^ (^req_addr_i[ADDR_W-1:BEAT_SHIFT]) ^ (^req_len_i) ^
-      (^req_next_page) ^ (^req_end[LEN_W-1:0]);
+  // request parity and the parity of each part
+  wire req_par;
+  wire req_first_par;
+  wire req_rest_par;
 
   assign req_ready_o = abort_i || (!split_valid_q && !queue_full);
   wire req_take = req_valid_i && req_ready_o && !abort_i;
@@ -125,7 +128,8 @@ module mnt_dma_wr #(
   wire push_par = split_go ? split_par_q : req_first_par;
 
   // request check
-  wire aw_bad = aw_valid_q && (aw_par_q != ^{aw_addr_q, aw_len_q});
+  wire issue_bad;
+  wire aw_bad;
 
   // A burst that fails its check as it enters the address register is hidden there with its data
   // until abort. One that fails later is already on the bus and completes with all its beats,
@@ -137,6 +141,37 @@ module mnt_dma_wr #(
   wire [ADDR_W-1:0] issue_addr = queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
   wire [LEN_W-1:0] issue_len = queue_len_q[queue_issue_q[QUEUE_IDX_W-1:0]];
   wire issue_par = queue_par_q[queue_issue_q[QUEUE_IDX_W-1:0]];
+
+  mnt_dma_wr_par #(
+      .N(N)
+  ) u_par (
+      .req_addr_i  (req_addr_i[ADDR_W-1:BEAT_SHIFT]),
+      .req_len_i   (req_len_i),
+      .req_par_o   (req_par),
+      .issue_addr_i(issue_addr),
+      .issue_len_i (issue_len),
+      .issue_par_i (issue_par),
+      .issue_bad_o (issue_bad),
+      .aw_valid_i  (aw_valid_q),
+      .aw_addr_i   (aw_addr_q),
+      .aw_len_i    (aw_len_q),
+      .aw_par_i    (aw_par_q),
+      .aw_bad_o    (aw_bad)
+  );
+
+  mnt_dma_split_par #(
+      .N(N)
+  ) u_split_par (
+      .par_i      (req_par),
+      .addr_i     (req_addr_i[ADDR_W-1:BEAT_SHIFT]),
+      .len_i      (req_len_i),
+      .first_len_i(req_first_len),
+      .next_page_i(req_next_page),
+      .rest_len_i (req_end[LEN_W-1:0]),
+      .first_par_o(req_first_par),
+      .rest_par_o (req_rest_par)
+  );
+
   wire aw_go = (!aw_valid_q || aw_hs) && (queue_issue_q != queue_wr_q) &&
       (queue_out < DMA_WR_OUT_MAX[QUEUE_PTR_W-1:0]) && !abort_i;
 
@@ -147,7 +182,9 @@ module mnt_dma_wr #(
   wire send_clear = (queue_send_q == queue_issue_q) || send_held;
   wire send_free = !send_clear && (!w_valid_q || axi_wready_i);
   wire send_go = send_free && wd_valid_i;
-  wire send_end = send_go && (send_cnt_q == send_len);
+  wire send_at_end = (send_cnt_q == send_len);
+  wire send_end = send_go && send_at_end;
+  wire send_final = queue_final_q[queue_send_q[QUEUE_IDX_W-1:0]];
 
   // under abort, beats of bursts that were never issued are taken and dropped
   assign wd_ready_o = send_free || (abort_i && send_clear);
@@ -240,7 +277,7 @@ module mnt_dma_wr #(
         aw_addr_q   <= issue_addr;
         aw_len_q    <= issue_len;
         aw_par_q    <= issue_par;
-        aw_hide_q   <= issue_par != ^{issue_addr, issue_len};
+        aw_hide_q   <= issue_bad;
         aw_failed_q <= 1'b0;
       end else begin
         if (aw_hs || (abort_i && aw_hide_q)) begin
@@ -271,12 +308,35 @@ module mnt_dma_wr #(
     end
   end
 
+  // a beat whose code fails as it is taken writes no byte, but its burst needs it
+  wire wd_bad;
   always @(posedge clk_i) begin
     if (send_go) begin
       w_data_q <= wd_data_i;
-      w_strb_q <= wd_strb_i;
+      w_strb_q <= wd_bad ? {STRB_W{1'b0}} : wd_strb_i;
     end
   end
+
+  mnt_dma_wd_check #(
+      .N(N)
+  ) u_wd_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (send_go),
+      .take_end_i  (send_at_end),
+      .take_final_i(send_final),
+      .wd_data_i   (wd_data_i),
+      .wd_strb_i   (wd_strb_i),
+      .wd_last_i   (wd_last_i),
+      .wd_code_i   (wd_code_i),
+      .wd_bad_o    (wd_bad),
+      .w_valid_i   (w_valid_q),
+      .w_data_i    (w_data_q),
+      .w_strb_i    (w_strb_q),
+      .w_last_i    (w_last_q),
+      .in_bad_o    (wd_in_bad_o),
+      .reg_bad_o   (wd_reg_bad_o)
+  );
 
   // response queue, bready falls only while a held error waits for the report port
   always @(posedge clk_i or negedge rst_ni) begin
