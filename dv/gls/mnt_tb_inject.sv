@@ -303,6 +303,49 @@ module mnt_tb_inject #(
   task automatic wbuf_checks(bit on);
   endtask
 
+  task automatic out_checks(bit on);
+  endtask
+
+  task automatic out_param_flip(int field, int channel, int bit_index, output logic [127:0] old,
+                                output logic [127:0] now);
+    $error("gate level: no output parameter to flip");
+    old = '0;
+    now = '0;
+  endtask
+
+  task automatic out_lane_flip(int lane, int stage, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output int bits, output bit ok);
+    $error("gate level: no lane register to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
+  task automatic out_lane_force(int lane, int unit, logic [63:0] xor_mask, int cycles,
+                                output bit ok);
+    $error("gate level: no lane unit to force");
+    ok = 1'b0;
+  endtask
+
+  task automatic out_raw_flip(int bit_index, output logic [127:0] old, output logic [127:0] now,
+                              output int bits, output bit ok);
+    $error("gate level: no raw word register to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
+  task automatic out_meta_flip(int field, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output int bits, output bit ok);
+    $error("gate level: no beat sideband to flip");
+    old  = '0;
+    now  = '0;
+    bits = 0;
+    ok   = 1'b0;
+  endtask
+
   int tile_fed_dropped;
 
   task automatic tile_fed_drop(bit on);
