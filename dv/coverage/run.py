@@ -42,6 +42,8 @@ DEPOSIT_TESTS = (
     "+TEST=upset_skew", "+TEST=upset_done", "+TEST=upset_burst", "+TEST=upset_retry", "+TEST=upset_cfg",
     "+TEST=upset_cfg_layer", "+TEST=fault_hold_pixel", "+TEST=fault_hold_bank", "+TEST=meet_bus_check",
     "+TEST=upset_seq", "+TEST=upset_mid", "+TEST=upset_cfg_live",
+    "+TEST=upset_out_param", "+TEST=upset_out_lane", "+TEST=upset_out_buf", "+TEST=upset_out_wreg",
+    "+TEST=upset_out_force", "+TEST=upset_out_meet", "+TEST=upset_out_flags", "+TEST=upset_out_abort",
 )
 
 
