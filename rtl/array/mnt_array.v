@@ -324,7 +324,7 @@ module mnt_array #(
   wire side_idle;
   wire [2:0] seq_rec;
   wire [2:0] copy_rec;
-  wire copy_split;
+  wire [1:0] copy_split;
 
   // second copy of the pass-sequence check, kept in its own module so that synthesis cannot
   // share its input gates with the first copy

@@ -15,7 +15,7 @@ module mnt_array_seq #(
 
     input  wire [2:0] side_rec_i,
     output wire [2:0] rec_o,
-    output wire       split_o
+    output wire [1:0] split_o
 );
 
   // shared sizes, only some are used here
@@ -29,7 +29,7 @@ module mnt_array_seq #(
   reg [PASS_W-1:0] left_count_q;
   reg [1:0] left_unfed_q;
   reg [1:0] left_used_q;
-  reg split_s1;
+  reg [1:0] split_s1;
 
   // the pass start is formed again here, so that no gate of the first copy's start is shared
   wire pass_start = in_first_i && in_valid_i;
@@ -53,11 +53,13 @@ module mnt_array_seq #(
       left_count_q  <= {PASS_W{1'b0}};
       left_unfed_q  <= 2'b11;
       left_used_q   <= 2'b00;
-      split_s1      <= 1'b0;
+      split_s1      <= 2'b00;
     end else begin
       left_unfed_q <= ~feed_i;
       left_used_q  <= left_used_q & ~left_unfed_q;
-      split_s1     <= pass_start && (left_rec != side_rec_i);
+      // a split is charged to the pass's own bank, where its dropped pixels are charged as well.
+      // Charged to both banks, it would fail the tile in the other bank or a retry fed there.
+      split_s1     <= (pass_start && (left_rec != side_rec_i)) ? (2'b01 << in_bank_i) : 2'b00;
       if (layer_start_i) begin
         left_open_q   <= 1'b0;
         left_bank_q   <= 1'b0;

@@ -16,7 +16,7 @@ module mnt_array_side #(
     input wire [1:0] in_tag_i,
 
     input  wire [2:0] copy_rec_i,
-    input  wire       copy_split_i,
+    input  wire [1:0] copy_split_i,
     output wire [2:0] seq_rec_o,
 
     input  wire head_valid_i,
@@ -287,9 +287,9 @@ module mnt_array_side #(
       end_valid_s1 <= end_now;
       end_bank_s1 <= end_bank;
       err_s1[0] <= (mismatch && !chk_bank) || (head_drop && !head_bank) || !wr_ok || seq_bad_s1 ||
-          copy_split_i;
+          copy_split_i[0];
       err_s1[1] <= (mismatch && chk_bank) || (head_drop && head_bank) || !wr_ok || seq_bad_s1 ||
-          copy_split_i;
+          copy_split_i[1];
     end
   end
 
