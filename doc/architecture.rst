@@ -271,7 +271,7 @@ The record is taken from the feeder's own sideband, so it cannot see an upset of
 
 A pass that breaks one of these rules, and every later pass of a tile whose first pass named a bank it may not use, has its drop bit set. Its values never leave the array, and a sideband fault of both banks is reported in the cycle after its first pixel. The count advances as the sequence requires and not as the flags claim, so one wrong flag costs only its own pass and the tile still ends on its pass P, with its own bank. A pass that should start a tile but does not claim to leaves the count closed, so the count realigns at the next tile's first pass. A parity failure of the count is treated as a closed count, and the pass that finds it is dropped and reported. A retried tile is fed like any other tile, with its own first and last passes.
 
-The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. It is a module of its own (``mnt_array_seq``) that forms its own pass start and decodes ``cmd_cfg_passes`` and ``cmd_layer_start`` by itself, because synthesis keeps the hierarchy and therefore cannot share an input gate between the two copies. A record entry is sound only when its parity holds and both copies gave it the same bank and flags, and a pass on which the copies differ is also reported as a sideband fault of both banks. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
+The sequence check is built twice. The second copy counts the passes left in the tile down from ``cmd_cfg_passes`` and keeps its own record of the fed and used banks. It is a module of its own (``mnt_array_seq``) that forms its own pass start and decodes ``cmd_cfg_passes`` and ``cmd_layer_start`` by itself, because synthesis keeps the hierarchy and therefore cannot share an input gate between the two copies. A record entry is sound only when its parity holds and both copies gave it the same bank and flags. A pass on which the copies differ is also reported as a sideband fault of the bank it carries at the array input, which is the bank its dropped pixels are charged to, and the second copy closes its count on that pass so that it opens again at the next first pass. An upset of the second copy therefore fails only the tile that is open, and the tile in the other bank is not touched. A permanent fault in either copy, its count or its bank ownership therefore makes the records of the passes it changes unsound. Their values are dropped and reported, and their tile ends are taken from the travelling sideband, which such a fault cannot reach. Entries are reset to a pair that differs, so an entry that has never been written is not trusted.
 
 A single upset can corrupt the record or the travelling sideband, never both. A record that is not sound never lets a value through: at the output its pixels are dropped. Where the record only decides a tile end, the bank that a fault is charged to or the bank and pass-first flag of the checksum lane, the travelling sideband is used in its place. Either case is reported as a sideband fault.
 

@@ -230,8 +230,8 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-44
      - A bit of the second copy of the array's pass-sequence check (its count of passes left) flips in mid-tile. The copies then disagree at the tile's last pass, and if the second copy does not realign it keeps disagreeing through the next tile and the retry of the first, so one upset fails the same tile twice.
      - minor
-     - The second copy sits in a module of its own (``mnt_array_seq``) and closes on any pass where the copies differ, so it opens again at the next first pass and an upset of its count fails the open tile alone.
-     - not covered yet: no test flips the second copy's count
+     - The second copy sits in a module of its own (``mnt_array_seq``) and closes on any pass where the copies differ, so it opens again at the next first pass. A pass on which the copies differ is reported as a sideband fault of the bank that the pass carries at the array input, which is also the bank its dropped pixels are charged to. It was first reported for both banks. The other bank's flag then failed the tile in that bank or, when that tile's verdict had already been taken, the next tile fed there, which after a layer's last tile is the flipped tile's own retry. An upset of the second copy's count therefore fails the open tile alone, and its retry is clean.
+     - ``upset_seq_n8``, ``upset_seq_n32``
    * - DR-45
      - The bank bit of a pixel flips in the array's sideband line after the head check and before the check point. The check point reports a sideband fault of the right bank, but the checksum lane, which takes its bank and pixel from the check point, adds the pixel's checksum into the other bank, which may hold a tile that is being drained, and that tile then fails its drain re-check.
      - minor
