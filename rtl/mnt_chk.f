@@ -4,6 +4,7 @@ rtl/act/mnt_act_chk.sv
 rtl/array/mnt_array_chk.sv
 rtl/array/mnt_array_idle_chk.sv
 rtl/cmd/mnt_cmd_chk.sv
+rtl/cmd/mnt_cmd_csr_chk.sv
 rtl/cmd/mnt_cmd_bound_chk.sv
 rtl/dma/mnt_dma_chk.sv
 rtl/out/mnt_out_chk.sv

@@ -68,6 +68,7 @@ module tb_mnt_dma #(
   logic [N:0] wd_code;
   logic wd_in_bad;
   logic wd_reg_bad;
+  logic wd_reg_bad_cmd;
   logic wr_done;
   logic err_valid;
   logic [3:0] err_code;
@@ -149,7 +150,8 @@ module tb_mnt_dma #(
       .dma_cmd_err_valid_o (err_valid),
       .dma_cmd_err_code_o  (err_code),
       .dma_cmd_err_client_o(err_client),
-      .dma_cmd_err_addr_o  (err_addr)
+      .dma_cmd_err_addr_o  (err_addr),
+      .dma_cmd_wd_reg_bad_o(wd_reg_bad_cmd)
   );
 
   // environment

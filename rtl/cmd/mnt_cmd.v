@@ -53,6 +53,7 @@ module mnt_cmd (
     dma_cmd_err_code_i,
     dma_cmd_err_client_i,
     dma_cmd_err_addr_i,
+    dma_cmd_wd_reg_bad_i,
     cmd_wgt_load_valid_o,
     wgt_cmd_load_ready_i,
     cmd_wgt_load_kgroup_o,
@@ -181,6 +182,7 @@ module mnt_cmd (
   input wire [LSTAT_CODE_W-1:0] dma_cmd_err_code_i;
   input wire [CLIENT_W-1:0] dma_cmd_err_client_i;
   input wire [ADDR_W-1:0] dma_cmd_err_addr_i;
+  input wire dma_cmd_wd_reg_bad_i;
 
   output wire cmd_wgt_load_valid_o;
   input wire wgt_cmd_load_ready_i;
@@ -365,6 +367,7 @@ module mnt_cmd (
       .dma_cmd_err_code_i  (dma_cmd_err_code_i),
       .dma_cmd_err_client_i(dma_cmd_err_client_i),
       .dma_cmd_err_addr_i  (dma_cmd_err_addr_i),
+      .dma_cmd_wd_reg_bad_i(dma_cmd_wd_reg_bad_i),
       .abort_o             (cmd_abort_o),
       .end_o               (layer_end)
   );

@@ -47,6 +47,7 @@ module mnt_cmd_csr (
     dma_cmd_err_code_i,
     dma_cmd_err_client_i,
     dma_cmd_err_addr_i,
+    dma_cmd_wd_reg_bad_i,
     abort_o,
     end_o
 );
@@ -123,6 +124,7 @@ module mnt_cmd_csr (
   input wire [LSTAT_CODE_W-1:0] dma_cmd_err_code_i;
   input wire [CLIENT_W-1:0] dma_cmd_err_client_i;
   input wire [ADDR_W-1:0] dma_cmd_err_addr_i;
+  input wire dma_cmd_wd_reg_bad_i;
 
   output wire abort_o;
   output wire end_o;
@@ -132,6 +134,7 @@ module mnt_cmd_csr (
   reg halted_q;
   reg abort_q;
   reg fault_q;
+  reg wd_reg_bad_q;
   reg start_q;
   reg [LSTAT_CODE_W-1:0] abort_code_q;
   reg [CLIENT_W-1:0] err_client_q;
@@ -194,7 +197,7 @@ module mnt_cmd_csr (
     if (reject_i) begin
       end_code = CODE_REJECTED;
     end else if (abort_q) begin
-      end_code = abort_code_q;
+      end_code = wd_reg_bad_q ? CODE_UNCORRECTABLE : abort_code_q;
     end else begin
       end_code = CODE_OK;
     end
@@ -249,6 +252,19 @@ module mnt_cmd_csr (
       end else if (abort_soft) begin
         abort_code_q <= CODE_ABORTED;
       end
+    end
+  end
+
+  // A beat that failed in the W register may have written wrong bytes, which only the retry of
+  // its tile writes again. A layer that ends through the clean abort after such a failure may
+  // have dropped that retry, so it ends UNCORRECTABLE.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_reg_bad_q <= 1'b0;
+    end else if (pop) begin
+      wd_reg_bad_q <= 1'b0;
+    end else if (dma_cmd_wd_reg_bad_i) begin
+      wd_reg_bad_q <= 1'b1;
     end
   end
 

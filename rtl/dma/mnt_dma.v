@@ -79,7 +79,8 @@ module mnt_dma #(
     output wire        dma_cmd_err_valid_o,
     output wire [ 3:0] dma_cmd_err_code_o,
     output wire [ 2:0] dma_cmd_err_client_o,
-    output wire [31:0] dma_cmd_err_addr_o
+    output wire [31:0] dma_cmd_err_addr_o,
+    output wire        dma_cmd_wd_reg_bad_o
 );
 
   `include "mnt_params.vh"
@@ -106,6 +107,7 @@ module mnt_dma #(
   wire wr_err_decerr;
   wire [ADDR_W-1:0] wr_err_addr;
   wire wr_check_fail;
+  wire wr_reg_bad;
   wire wr_idle;
 
   // read clients by CLIENT_* index
@@ -188,7 +190,7 @@ module mnt_dma #(
       .wd_last_i    (out_dma_wd_last_i),
       .wd_code_i    (out_dma_wd_code_i),
       .wd_in_bad_o  (dma_out_wd_in_bad_o),
-      .wd_reg_bad_o (dma_out_wd_reg_bad_o),
+      .wd_reg_bad_o (wr_reg_bad),
       .done_o       (dma_out_wr_done_o),
       .axi_awaddr_o (axi_awaddr_o),
       .axi_awlen_o  (axi_awlen_o),
@@ -253,6 +255,10 @@ module mnt_dma #(
   assign dma_cmd_err_code_o = err_code_q;
   assign dma_cmd_err_client_o = err_client_q;
   assign dma_cmd_err_addr_o = err_addr_q;
+
+  // the command processor keeps a W register failure of the layer for its end code
+  assign dma_out_wd_reg_bad_o = wr_reg_bad;
+  assign dma_cmd_wd_reg_bad_o = wr_reg_bad;
 
   assign dma_idle_o = rd_idle && wr_idle && !err_valid_q;
 

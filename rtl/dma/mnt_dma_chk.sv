@@ -55,6 +55,7 @@ module mnt_dma_chk #(
     input logic       dma_cmd_err_valid_o,
     input logic [3:0] dma_cmd_err_code_o,
     input logic [2:0] dma_cmd_err_client_o,
+    input logic       dma_cmd_wd_reg_bad_o,
 
     input logic [3:0] rd_out_cnt_q,
     input logic [7:0] rd_tag_busy_q,
@@ -303,6 +304,9 @@ module mnt_dma_chk #(
       axi_wvalid_o && axi_wstrb_o == '0);
   a_wd_reg_bad_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dma_out_wd_reg_bad_o |-> axi_wvalid_o);
+  a_wd_reg_bad_cmd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_cmd_wd_reg_bad_o == dma_out_wd_reg_bad_o);
 
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rvalid_i |->
@@ -421,6 +425,7 @@ bind mnt_dma mnt_dma_chk #(
     .dma_cmd_err_valid_o (dma_cmd_err_valid_o),
     .dma_cmd_err_code_o  (dma_cmd_err_code_o),
     .dma_cmd_err_client_o(dma_cmd_err_client_o),
+    .dma_cmd_wd_reg_bad_o(dma_cmd_wd_reg_bad_o),
     .rd_out_cnt_q        (u_rd.out_cnt_q),
     .rd_tag_busy_q       (u_rd.tag_busy_q),
     .wr_queue_wr_q       (u_wr.queue_wr_q),

@@ -135,6 +135,7 @@ module mnt_top #(
   wire [3:0] dma_cmd_err_code;
   wire [CLIENT_W-1:0] dma_cmd_err_client;
   wire [ADDR_W-1:0] dma_cmd_err_addr;
+  wire dma_cmd_wd_reg_bad;
 
   // weight and parameter loads
   wire cmd_wgt_load_valid;
@@ -330,6 +331,7 @@ module mnt_top #(
       .dma_cmd_err_code_i         (dma_cmd_err_code),
       .dma_cmd_err_client_i       (dma_cmd_err_client),
       .dma_cmd_err_addr_i         (dma_cmd_err_addr),
+      .dma_cmd_wd_reg_bad_i       (dma_cmd_wd_reg_bad),
       .cmd_wgt_load_valid_o       (cmd_wgt_load_valid),
       .wgt_cmd_load_ready_i       (wgt_cmd_load_ready),
       .cmd_wgt_load_kgroup_o      (cmd_wgt_load_kgroup),
@@ -455,7 +457,8 @@ module mnt_top #(
       .dma_cmd_err_valid_o (dma_cmd_err_valid),
       .dma_cmd_err_code_o  (dma_cmd_err_code),
       .dma_cmd_err_client_o(dma_cmd_err_client),
-      .dma_cmd_err_addr_o  (dma_cmd_err_addr)
+      .dma_cmd_err_addr_o  (dma_cmd_err_addr),
+      .dma_cmd_wd_reg_bad_o(dma_cmd_wd_reg_bad)
   );
 
   mnt_act #(
