@@ -19,6 +19,7 @@ rtl/dma/mnt_dma_rd_par.v
 rtl/dma/mnt_dma_wr_par.v
 rtl/dma/mnt_dma_split_par.v
 rtl/dma/mnt_dma_wd_check.v
+rtl/dma/mnt_dma_vote.v
 rtl/act/mnt_act.v
 rtl/act/mnt_act_cfg.v
 rtl/act/mnt_act_isum.v

@@ -461,11 +461,11 @@ module fv_dma_wr (
 
 `ifndef NO_HELPERS
   // induction helpers relating the bus counts to the unit's burst queue
-  wire [4:0] queue_used = dut.queue_wr_q - dut.queue_resp_q;
-  wire [4:0] queue_sent = dut.queue_send_q - dut.queue_resp_q;
-  wire [4:0] queue_sending = dut.queue_issue_q - dut.queue_send_q;
-  wire [4:0] queue_unissued = dut.queue_wr_q - dut.queue_issue_q;
-  wire [4:0] queue_out = dut.queue_issue_q - dut.queue_resp_q;
+  wire [4:0] queue_used = dut.queue_wr - dut.queue_resp;
+  wire [4:0] queue_sent = dut.queue_send - dut.queue_resp;
+  wire [4:0] queue_sending = dut.queue_issue - dut.queue_send;
+  wire [4:0] queue_unissued = dut.queue_wr - dut.queue_issue;
+  wire [4:0] queue_out = dut.queue_issue - dut.queue_resp;
   wire [1:0] resp_used = dut.resp_wr_q - dut.resp_rd_q;
   wire w_final = wvalid && wlast;
 
@@ -476,27 +476,28 @@ module fv_dma_wr (
       helper_out: assert (queue_out <= 5'(OUT_MAX) && resp_used <= 2'd2);
       helper_bounds: assert (5'(awvalid) + 5'(resp_used) <= queue_out &&
                              5'(w_final) + 5'(resp_used) <= queue_sent);
-      helper_bursts: assert (aw_owed_q == 6'(queue_unissued) + 6'(aw_new) + 6'(dut.split_valid_q));
+      helper_bursts: assert (aw_owed_q == 6'(queue_unissued) + 6'(aw_new) + 6'(dut.split_valid));
       helper_open: assert (aw_open_q == queue_out - 5'(awvalid) - 5'(resp_used));
       helper_w_open: assert (w_open_q == queue_sent - 5'(w_final) - 5'(resp_used));
-      helper_send_cnt: assert (queue_sending != 0 ? dut.send_cnt_q <= dut.queue_len_q[dut.queue_send_q[3:0]] :
-                               dut.send_cnt_q == 4'd0);
-      helper_abort: assert (!abort_q || (queue_unissued == 0 && !dut.split_valid_q));
-      helper_aw_par: assert (!dut.aw_valid_q || dut.aw_par_q == ^{dut.aw_addr_q, dut.aw_len_q});
-      helper_split_par: assert (!dut.split_valid_q || dut.split_par_q == ^{dut.split_page_q, dut.split_len_q});
-      helper_hide: assert (!dut.aw_hide_q && !dut.aw_failed_q);
+      helper_send_cnt: assert (queue_sending != 0 ? dut.send_cnt <= dut.queue_len[dut.queue_send[3:0]] :
+                               dut.send_cnt == 4'd0);
+      helper_abort: assert (!abort_q || (queue_unissued == 0 && !dut.split_valid));
+      helper_aw_par: assert (!dut.aw_valid || dut.aw_par_q == ^{dut.aw_addr_q, dut.aw_len});
+      helper_split_par: assert (!dut.split_valid || dut.split_par_q == ^{dut.split_page_q, dut.split_len_q});
+      helper_hide: assert (!dut.aw_hide && !dut.aw_failed_q);
+      helper_copies: assert (!dut.queue_differ && !dut.w_differ);
       helper_err_wait: assert (dut.err_wait_q == err_run_q && (dut.resp_wr_q != dut.resp_rd_q ||
                                dut.err_wait_q == 0));
     end
   end
 
   for (genvar slot = 0; slot < 16; slot++) begin : g_helper
-    wire live = 4'(slot - dut.queue_resp_q[3:0]) < queue_used[3:0] || queue_used == 5'd16;
+    wire live = 4'(slot - dut.queue_resp[3:0]) < queue_used[3:0] || queue_used == 5'd16;
     always_comb begin
       if (!init_q && live) begin
         helper_page: assert (dut.queue_addr_q[slot][2:0] == 3'b000 &&
-                             10'(dut.queue_addr_q[slot][11:3]) + 10'(dut.queue_len_q[slot]) < 10'(PAGE_BEATS));
-        helper_queue_par: assert (dut.queue_par_q[slot] == ^{dut.queue_addr_q[slot], dut.queue_len_q[slot]});
+                             10'(dut.queue_addr_q[slot][11:3]) + 10'(dut.queue_len[slot]) < 10'(PAGE_BEATS));
+        helper_queue_par: assert (dut.queue_par_q[slot] == ^{dut.queue_addr_q[slot], dut.queue_len[slot]});
       end
     end
   end

@@ -877,10 +877,10 @@ module mnt_tb_inject #(
 `endif
       end
       3: begin
-        @(negedge tb.clk iff tb.dut.u_dma.u_wr.queue_wr_q !== tb.dut.u_dma.u_wr.queue_issue_q);
-        slot = int'(tb.dut.u_dma.u_wr.queue_issue_q[3:0]);
+        @(negedge tb.clk iff tb.dut.u_dma.u_wr.queue_wr !== tb.dut.u_dma.u_wr.queue_issue);
+        slot = int'(tb.dut.u_dma.u_wr.queue_issue[3:0]);
         addr = tb.dut.u_dma.u_wr.queue_addr_q[slot] ^ (32'h1 << bit_index);
-        len = tb.dut.u_dma.u_wr.queue_len_q[slot];
+        len = tb.dut.u_dma.u_wr.queue_len[slot];
         tb.dut.u_dma.u_wr.queue_addr_q[slot] = addr;
       end
       4: begin
@@ -894,7 +894,7 @@ module mnt_tb_inject #(
       default: begin
         dma_first_taken(1);
         addr = tb.dut.u_dma.u_wr.aw_addr_q ^ (32'h1 << bit_index);
-        len = tb.dut.u_dma.u_wr.aw_len_q;
+        len = tb.dut.u_dma.u_wr.aw_len;
 `ifndef VERILATOR
         tb.dut.u_dma.u_wr.aw_addr_q = addr;
 `endif
@@ -1368,7 +1368,7 @@ module mnt_tb_inject #(
     if (bit_index < 0 || bit_index >= width) return;
     if (while_presented) begin
 `ifndef VERILATOR
-      if (tb.dut.u_dma.u_wr.w_valid_q !== 1'b1 || tb.dut.axi_wready_i !== 1'b0) return;
+      if (tb.dut.u_dma.u_wr.w_valid !== 1'b1 || tb.dut.axi_wready_i !== 1'b0) return;
       if (field == WREG_DATA) begin
         old = 128'(tb.dut.u_dma.u_wr.w_data_q >> (bit_index / 128 * 128));
         tb.dut.u_dma.u_wr.w_data_q[bit_index] = !tb.dut.u_dma.u_wr.w_data_q[bit_index];

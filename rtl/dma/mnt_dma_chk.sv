@@ -62,7 +62,10 @@ module mnt_dma_chk #(
     input logic [4:0] wr_queue_wr_q,
     input logic [4:0] wr_queue_issue_q,
     input logic [4:0] wr_queue_send_q,
-    input logic [4:0] wr_queue_resp_q
+    input logic [4:0] wr_queue_resp_q,
+    input logic       wr_queue_differ,
+    input logic       wr_w_differ,
+    input logic       wr_w_reported_q
 );
 
   `include "mnt_params.vh"
@@ -308,6 +311,14 @@ module mnt_dma_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dma_cmd_wd_reg_bad_o == dma_out_wd_reg_bad_o);
 
+  // voted copies: equal in a fault-free run, and a disagreement of the data channel's control
+  // fails the presented beat unless that beat is already reported
+  a_wr_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_queue_differ && !wr_w_differ);
+  a_w_differ_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_w_differ && axi_wvalid_o && !wr_w_reported_q |-> dma_out_wd_reg_bad_o);
+
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rvalid_i |->
       axi_rid_i < 4 && rd_out_id[axi_rid_i[1:0]] > 0);
@@ -428,8 +439,11 @@ bind mnt_dma mnt_dma_chk #(
     .dma_cmd_wd_reg_bad_o(dma_cmd_wd_reg_bad_o),
     .rd_out_cnt_q        (u_rd.out_cnt_q),
     .rd_tag_busy_q       (u_rd.tag_busy_q),
-    .wr_queue_wr_q       (u_wr.queue_wr_q),
-    .wr_queue_issue_q    (u_wr.queue_issue_q),
-    .wr_queue_send_q     (u_wr.queue_send_q),
-    .wr_queue_resp_q     (u_wr.queue_resp_q)
+    .wr_queue_wr_q       (u_wr.queue_wr),
+    .wr_queue_issue_q    (u_wr.queue_issue),
+    .wr_queue_send_q     (u_wr.queue_send),
+    .wr_queue_resp_q     (u_wr.queue_resp),
+    .wr_queue_differ     (u_wr.queue_differ),
+    .wr_w_differ         (u_wr.w_differ),
+    .wr_w_reported_q     (u_wr.u_wd_check.w_reported_q)
 );

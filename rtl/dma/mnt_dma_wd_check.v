@@ -20,6 +20,8 @@ module mnt_dma_wd_check #(
     input wire [8*N-1:0] w_data_i,
     input wire [  N-1:0] w_strb_i,
     input wire           w_last_i,
+    // copies of the data channel's control disagree
+    input wire           w_differ_i,
 
     output wire in_bad_o,
     output wire reg_bad_o
@@ -45,8 +47,8 @@ module mnt_dma_wd_check #(
   wire take_last = take_end_i && take_final_i;
   wire wd_bad = (in_parity != wd_code_i[N-1:0]) || (wd_code_i[N] != wd_last_i) ||
       (wd_code_i[N] != take_last);
-  wire reg_bad = w_valid_i && !w_reported_q &&
-      ((reg_parity != w_code_q[N-1:0]) || (w_code_q[N] != (w_last_i && w_final_q)));
+  wire reg_bad = w_valid_i && !w_reported_q && (w_differ_i ||
+      (reg_parity != w_code_q[N-1:0]) || (w_code_q[N] != (w_last_i && w_final_q)));
 
   always @(posedge clk_i) begin
     if (take_i) begin

@@ -67,32 +67,20 @@ module mnt_dma_wr #(
 
   // burst queue, entries pass from wr to issue to send to resp
   reg [ADDR_W-1:0] queue_addr_q[0:QUEUE_DEPTH-1];
-  reg [LEN_W-1:0] queue_len_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_final_q;
   reg [QUEUE_DEPTH-1:0] queue_par_q;
-  reg [QUEUE_PTR_W-1:0] queue_wr_q;
-  reg [QUEUE_PTR_W-1:0] queue_issue_q;
-  reg [QUEUE_PTR_W-1:0] queue_send_q;
-  reg [QUEUE_PTR_W-1:0] queue_resp_q;
 
   // second half of a request split at 4 KiB
-  reg split_valid_q;
   reg [PAGE_NUM_W-1:0] split_page_q;
   reg [LEN_W-1:0] split_len_q;
   reg split_par_q;
 
   // axi state
-  reg aw_valid_q;
   reg [ADDR_W-1:0] aw_addr_q;
-  reg [LEN_W-1:0] aw_len_q;
   reg aw_par_q;
-  reg aw_hide_q;
   reg aw_failed_q;
-  reg w_valid_q;
-  reg w_last_q;
   reg [WORD_W-1:0] w_data_q;
   reg [STRB_W-1:0] w_strb_q;
-  reg [LEN_W-1:0] send_cnt_q;
   reg [1:0] resp_q[0:RESP_DEPTH-1];
   reg [RESP_PTR_W-1:0] resp_wr_q;
   reg [RESP_PTR_W-1:0] resp_rd_q;
@@ -100,10 +88,30 @@ module mnt_dma_wr #(
   reg [ERR_WAIT_W-1:0] err_wait_q;
   reg done_q;
 
+  // Every register that decides whether a burst or a beat is presented, where WLAST falls or how
+  // long a burst is, is kept in three copies and read through their vote (mnt_dma_vote). One
+  // upset there would add, drop or reshape a burst on the bus, which no later check could undo.
+  wire [QUEUE_PTR_W-1:0] queue_wr;
+  wire [QUEUE_PTR_W-1:0] queue_issue;
+  wire [QUEUE_PTR_W-1:0] queue_send;
+  wire [QUEUE_PTR_W-1:0] queue_resp;
+  wire [LEN_W-1:0] queue_len[0:QUEUE_DEPTH-1];
+  wire split_valid;
+  wire aw_valid;
+  wire aw_hide;
+  wire [LEN_W-1:0] aw_len;
+  wire w_valid;
+  wire w_last;
+  wire [LEN_W-1:0] send_cnt;
+
   // queue occupancy
-  wire [QUEUE_PTR_W-1:0] queue_used = queue_wr_q - queue_resp_q;
-  wire [QUEUE_PTR_W-1:0] queue_out = queue_issue_q - queue_resp_q;
+  wire [QUEUE_PTR_W-1:0] queue_used = queue_wr - queue_resp;
+  wire [QUEUE_PTR_W-1:0] queue_out = queue_issue - queue_resp;
   wire queue_full = queue_used[QUEUE_PTR_W-1];
+  wire [QUEUE_IDX_W-1:0] wr_idx = queue_wr[QUEUE_IDX_W-1:0];
+  wire [QUEUE_IDX_W-1:0] issue_idx = queue_issue[QUEUE_IDX_W-1:0];
+  wire [QUEUE_IDX_W-1:0] send_idx = queue_send[QUEUE_IDX_W-1:0];
+  wire [QUEUE_IDX_W-1:0] resp_idx = queue_resp[QUEUE_IDX_W-1:0];
 
   // request split at 4 KiB
   wire [PAGE_W-1:0] req_beat = req_addr_i[PAGE_SHIFT-1:BEAT_SHIFT];
@@ -117,9 +125,9 @@ module mnt_dma_wr #(
   wire req_first_par;
   wire req_rest_par;
 
-  assign req_ready_o = abort_i || (!split_valid_q && !queue_full);
+  assign req_ready_o = abort_i || (!split_valid && !queue_full);
   wire req_take = req_valid_i && req_ready_o && !abort_i;
-  wire split_go = split_valid_q && !queue_full && !abort_i;
+  wire split_go = split_valid && !queue_full && !abort_i;
   wire queue_push = req_take || split_go;
   wire [ADDR_W-1:0] push_addr = split_go ? {split_page_q, {PAGE_SHIFT{1'b0}}} :
       {req_addr_i[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
@@ -134,13 +142,13 @@ module mnt_dma_wr #(
   // A burst that fails its check as it enters the address register is hidden there with its data
   // until abort. One that fails later is already on the bus and completes with all its beats,
   // because AXI does not allow a request to be withdrawn and the slave may hold W beats of it.
-  wire aw_present = aw_valid_q && !aw_hide_q;
+  wire aw_present = aw_valid && !aw_hide;
   wire aw_hs = aw_present && axi_awready_i;
 
   // address issue, the client holds every beat of a request it has handed over
-  wire [ADDR_W-1:0] issue_addr = queue_addr_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-  wire [LEN_W-1:0] issue_len = queue_len_q[queue_issue_q[QUEUE_IDX_W-1:0]];
-  wire issue_par = queue_par_q[queue_issue_q[QUEUE_IDX_W-1:0]];
+  wire [ADDR_W-1:0] issue_addr = queue_addr_q[issue_idx];
+  wire [LEN_W-1:0] issue_len = queue_len[issue_idx];
+  wire issue_par = queue_par_q[issue_idx];
 
   mnt_dma_wr_par #(
       .N(N)
@@ -152,9 +160,9 @@ module mnt_dma_wr #(
       .issue_len_i (issue_len),
       .issue_par_i (issue_par),
       .issue_bad_o (issue_bad),
-      .aw_valid_i  (aw_valid_q),
+      .aw_valid_i  (aw_valid),
       .aw_addr_i   (aw_addr_q),
-      .aw_len_i    (aw_len_q),
+      .aw_len_i    (aw_len),
       .aw_par_i    (aw_par_q),
       .aw_bad_o    (aw_bad)
   );
@@ -172,19 +180,19 @@ module mnt_dma_wr #(
       .rest_par_o (req_rest_par)
   );
 
-  wire aw_go = (!aw_valid_q || aw_hs) && (queue_issue_q != queue_wr_q) &&
+  wire aw_go = (!aw_valid || aw_hs) && (queue_issue != queue_wr) &&
       (queue_out < DMA_WR_OUT_MAX[QUEUE_PTR_W-1:0]) && !abort_i;
 
   // beats pulled from the client into the data register, for bursts whose address is presented
-  wire [LEN_W-1:0] send_len = queue_len_q[queue_send_q[QUEUE_IDX_W-1:0]];
-  wire [QUEUE_PTR_W-1:0] queue_issued_last = queue_issue_q - 1'b1;
-  wire send_held = aw_hide_q && (queue_send_q == queue_issued_last);
-  wire send_clear = (queue_send_q == queue_issue_q) || send_held;
-  wire send_free = !send_clear && (!w_valid_q || axi_wready_i);
+  wire [LEN_W-1:0] send_len = queue_len[send_idx];
+  wire [QUEUE_PTR_W-1:0] queue_issued_last = queue_issue - 1'b1;
+  wire send_held = aw_hide && (queue_send == queue_issued_last);
+  wire send_clear = (queue_send == queue_issue) || send_held;
+  wire send_free = !send_clear && (!w_valid || axi_wready_i);
   wire send_go = send_free && wd_valid_i;
-  wire send_at_end = (send_cnt_q == send_len);
+  wire send_at_end = (send_cnt == send_len);
   wire send_end = send_go && send_at_end;
-  wire send_final = queue_final_q[queue_send_q[QUEUE_IDX_W-1:0]];
+  wire send_final = queue_final_q[send_idx];
 
   // under abort, beats of bursts that were never issued are taken and dropped
   assign wd_ready_o = send_free || (abort_i && send_clear);
@@ -199,112 +207,263 @@ module mnt_dma_wr #(
   wire [RESP_PTR_W-1:0] resp_wr_next = resp_wr_q + {{RESP_IDX_W{1'b0}}, b_take};
   wire [RESP_PTR_W-1:0] resp_rd_next = resp_rd_q + {{RESP_IDX_W{1'b0}}, resp_pop};
   wire [RESP_PTR_W-1:0] resp_used_next = resp_wr_next - resp_rd_next;
-  wire [QUEUE_IDX_W-1:0] resp_idx = queue_resp_q[QUEUE_IDX_W-1:0];
 
-  // burst queue
+  // next state of the voted registers
+  reg [QUEUE_PTR_W-1:0] queue_wr_next;
+  reg [QUEUE_PTR_W-1:0] queue_issue_next;
+  reg split_valid_next;
+  reg aw_valid_next;
+  reg aw_hide_next;
+  reg w_valid_next;
+
+  // unissued bursts are dropped under abort, and so is a hidden one
+  always @(*) begin
+    queue_wr_next = queue_wr;
+    split_valid_next = split_valid;
+    if (abort_i) begin
+      queue_wr_next = aw_hide ? queue_issued_last : queue_issue;
+      split_valid_next = 1'b0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_next = queue_wr + 1'b1;
+      end
+      if (split_go) begin
+        split_valid_next = 1'b0;
+      end else if (req_take && req_cross) begin
+        split_valid_next = 1'b1;
+      end
+    end
+
+    queue_issue_next = queue_issue;
+    if (aw_go) begin
+      queue_issue_next = queue_issue + 1'b1;
+    end else if (abort_i && aw_hide) begin
+      queue_issue_next = queue_issued_last;
+    end
+  end
+
+  always @(*) begin
+    aw_valid_next = aw_valid;
+    aw_hide_next  = aw_hide;
+    if (aw_go) begin
+      aw_valid_next = 1'b1;
+      aw_hide_next  = issue_bad;
+    end else begin
+      if (aw_hs || (abort_i && aw_hide)) begin
+        aw_valid_next = 1'b0;
+      end
+      if (abort_i) begin
+        aw_hide_next = 1'b0;
+      end
+    end
+
+    w_valid_next = w_valid;
+    if (send_go) begin
+      w_valid_next = 1'b1;
+    end else if (axi_wready_i) begin
+      w_valid_next = 1'b0;
+    end
+  end
+
+  wire [QUEUE_PTR_W-1:0] queue_send_next = queue_send + {{QUEUE_IDX_W{1'b0}}, send_end};
+  wire [QUEUE_PTR_W-1:0] queue_resp_next = queue_resp + {{QUEUE_IDX_W{1'b0}}, resp_pop};
+  wire [LEN_W-1:0] aw_len_next = aw_go ? issue_len : aw_len;
+  wire w_last_next = send_go ? send_end : w_last;
+  wire [LEN_W-1:0] send_cnt_next = !send_go ? send_cnt :
+      send_end ? {LEN_W{1'b0}} : send_cnt + 1'b1;
+
+  // voted registers, a copy that differs from the other two is outvoted and rewritten
+  wire queue_wr_differ;
+  wire queue_issue_differ;
+  wire queue_send_differ;
+  wire queue_resp_differ;
+  wire [QUEUE_DEPTH-1:0] queue_len_differ;
+  wire split_valid_differ;
+  wire aw_valid_differ;
+  wire aw_hide_differ;
+  wire aw_len_differ;
+  wire w_valid_differ;
+  wire w_last_differ;
+  wire send_cnt_differ;
+
+  mnt_dma_vote #(
+      .WIDTH(QUEUE_PTR_W)
+  ) u_queue_wr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (queue_wr_next),
+      .q_o     (queue_wr),
+      .differ_o(queue_wr_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(QUEUE_PTR_W)
+  ) u_queue_issue (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (queue_issue_next),
+      .q_o     (queue_issue),
+      .differ_o(queue_issue_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(QUEUE_PTR_W)
+  ) u_queue_send (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (queue_send_next),
+      .q_o     (queue_send),
+      .differ_o(queue_send_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(QUEUE_PTR_W)
+  ) u_queue_resp (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (queue_resp_next),
+      .q_o     (queue_resp),
+      .differ_o(queue_resp_differ)
+  );
+
+  genvar e;
+  generate
+    for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin : g_len
+      localparam [QUEUE_IDX_W-1:0] INDEX = e;
+      wire take = queue_push && (wr_idx == INDEX);
+
+      mnt_dma_vote #(
+          .WIDTH(LEN_W)
+      ) u_len (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .d_i     (take ? push_len : queue_len[e]),
+          .q_o     (queue_len[e]),
+          .differ_o(queue_len_differ[e])
+      );
+    end
+  endgenerate
+
+  mnt_dma_vote #(
+      .WIDTH(1)
+  ) u_split_valid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (split_valid_next),
+      .q_o     (split_valid),
+      .differ_o(split_valid_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(1)
+  ) u_aw_valid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (aw_valid_next),
+      .q_o     (aw_valid),
+      .differ_o(aw_valid_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(1)
+  ) u_aw_hide (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (aw_hide_next),
+      .q_o     (aw_hide),
+      .differ_o(aw_hide_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(LEN_W)
+  ) u_aw_len (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (aw_len_next),
+      .q_o     (aw_len),
+      .differ_o(aw_len_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(1)
+  ) u_w_valid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (w_valid_next),
+      .q_o     (w_valid),
+      .differ_o(w_valid_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(1)
+  ) u_w_last (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (w_last_next),
+      .q_o     (w_last),
+      .differ_o(w_last_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(LEN_W)
+  ) u_send_cnt (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (send_cnt_next),
+      .q_o     (send_cnt),
+      .differ_o(send_cnt_differ)
+  );
+
+  // A copy outvoted on the address side or in the queue changes nothing on the bus and is
+  // rewritten at the next edge, so it is not reported. The bound checker reads this flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_differ = queue_wr_differ || queue_issue_differ || queue_send_differ ||
+      queue_resp_differ || (|queue_len_differ) || split_valid_differ || aw_valid_differ ||
+      aw_hide_differ || aw_len_differ;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a copy of the data channel's control outvoted while a beat is presented fails that beat
+  wire w_differ = w_valid_differ || w_last_differ || send_cnt_differ;
+
+  // burst queue entries and the split register
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_wr_q <= {QUEUE_PTR_W{1'b0}};
-      queue_issue_q <= {QUEUE_PTR_W{1'b0}};
-      queue_send_q <= {QUEUE_PTR_W{1'b0}};
-      queue_resp_q <= {QUEUE_PTR_W{1'b0}};
       queue_final_q <= {QUEUE_DEPTH{1'b0}};
-      queue_par_q <= {QUEUE_DEPTH{1'b0}};
-      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-        queue_len_q[i] <= {LEN_W{1'b0}};
-      end
-      split_valid_q <= 1'b0;
+      queue_par_q   <= {QUEUE_DEPTH{1'b0}};
       split_page_q  <= {PAGE_NUM_W{1'b0}};
       split_len_q   <= {LEN_W{1'b0}};
       split_par_q   <= 1'b0;
     end else begin
       if (queue_push) begin
-        queue_len_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_len;
-        queue_final_q[queue_wr_q[QUEUE_IDX_W-1:0]] <= push_final;
-        queue_par_q[queue_wr_q[QUEUE_IDX_W-1:0]]   <= push_par;
+        queue_final_q[wr_idx] <= push_final;
+        queue_par_q[wr_idx]   <= push_par;
       end
-
-      // unissued bursts are dropped under abort, and so is a hidden one
-      if (abort_i) begin
-        queue_wr_q <= aw_hide_q ? queue_issued_last : queue_issue_q;
-        split_valid_q <= 1'b0;
-      end else begin
-        if (queue_push) begin
-          queue_wr_q <= queue_wr_q + 1'b1;
-        end
-        if (split_go) begin
-          split_valid_q <= 1'b0;
-        end else if (req_take && req_cross) begin
-          split_valid_q <= 1'b1;
-          split_page_q  <= req_next_page;
-          split_len_q   <= req_end[LEN_W-1:0];
-          split_par_q   <= req_rest_par;
-        end
-      end
-
-      if (aw_go) begin
-        queue_issue_q <= queue_issue_q + 1'b1;
-      end else if (abort_i && aw_hide_q) begin
-        queue_issue_q <= queue_issued_last;
-      end
-      if (send_end) begin
-        queue_send_q <= queue_send_q + 1'b1;
-      end
-      if (resp_pop) begin
-        queue_resp_q <= queue_resp_q + 1'b1;
+      if (req_take && req_cross) begin
+        split_page_q <= req_next_page;
+        split_len_q  <= req_end[LEN_W-1:0];
+        split_par_q  <= req_rest_par;
       end
     end
   end
 
   always @(posedge clk_i) begin
     if (queue_push) begin
-      queue_addr_q[queue_wr_q[QUEUE_IDX_W-1:0]] <= push_addr;
+      queue_addr_q[wr_idx] <= push_addr;
     end
   end
 
-  // address channel
+  // address register
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_addr_q  <= {ADDR_W{1'b0}};
-      aw_len_q   <= {LEN_W{1'b0}};
+      aw_addr_q   <= {ADDR_W{1'b0}};
       aw_par_q    <= 1'b0;
-      aw_hide_q   <= 1'b0;
       aw_failed_q <= 1'b0;
-    end else begin
-      if (aw_go) begin
-        aw_valid_q  <= 1'b1;
-        aw_addr_q   <= issue_addr;
-        aw_len_q    <= issue_len;
-        aw_par_q    <= issue_par;
-        aw_hide_q   <= issue_bad;
-        aw_failed_q <= 1'b0;
-      end else begin
-        if (aw_hs || (abort_i && aw_hide_q)) begin
-          aw_valid_q <= 1'b0;
-        end
-        if (abort_i) begin
-          aw_hide_q <= 1'b0;
-        end
-        if (aw_bad) begin
-          aw_failed_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // data channel
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q  <= 1'b0;
-      w_last_q   <= 1'b0;
-      send_cnt_q <= {LEN_W{1'b0}};
-    end else if (send_go) begin
-      w_valid_q  <= 1'b1;
-      w_last_q   <= send_end;
-      send_cnt_q <= send_end ? {LEN_W{1'b0}} : send_cnt_q + 1'b1;
-    end else if (axi_wready_i) begin
-      w_valid_q <= 1'b0;
+    end else if (aw_go) begin
+      aw_addr_q   <= issue_addr;
+      aw_par_q    <= issue_par;
+      aw_failed_q <= 1'b0;
+    end else if (aw_bad) begin
+      aw_failed_q <= 1'b1;
     end
   end
 
@@ -330,10 +489,11 @@ module mnt_dma_wr #(
       .wd_last_i   (wd_last_i),
       .wd_code_i   (wd_code_i),
       .wd_bad_o    (wd_bad),
-      .w_valid_i   (w_valid_q),
+      .w_valid_i   (w_valid),
       .w_data_i    (w_data_q),
       .w_strb_i    (w_strb_q),
-      .w_last_i    (w_last_q),
+      .w_last_i    (w_last),
+      .w_differ_i  (w_differ),
       .in_bad_o    (wd_in_bad_o),
       .reg_bad_o   (wd_reg_bad_o)
   );
@@ -375,15 +535,15 @@ module mnt_dma_wr #(
   assign check_fail_o = aw_bad && !aw_failed_q;
 
   assign axi_awaddr_o = aw_addr_q;
-  assign axi_awlen_o = {4'b0000, aw_len_q};
+  assign axi_awlen_o = {4'b0000, aw_len};
   assign axi_awvalid_o = aw_present;
   assign axi_wdata_o = w_data_q;
   assign axi_wstrb_o = w_strb_q;
-  assign axi_wlast_o = w_last_q;
-  assign axi_wvalid_o = w_valid_q;
+  assign axi_wlast_o = w_last;
+  assign axi_wvalid_o = w_valid;
   assign axi_bready_o = bready_q;
 
-  assign idle_o = (queue_wr_q == queue_resp_q) && !split_valid_q && !aw_valid_q && !w_valid_q &&
+  assign idle_o = (queue_wr == queue_resp) && !split_valid && !aw_valid && !w_valid &&
       !resp_avail && !done_q;
 
 endmodule
