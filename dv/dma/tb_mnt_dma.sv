@@ -183,6 +183,8 @@ module tb_mnt_dma #(
   int code_bad_taken = 0;
   int reg_flips = 0;
   int reg_flips_owed = 0;
+  int vote_flips = 0;
+  int vote_flips_shown = 0;
 
   function automatic void tb_fail(string msg);
     tb_errors++;
@@ -818,6 +820,88 @@ module tb_mnt_dma #(
     $asserton(0, u_dut.u_mnt_dma_chk.a_wd_reg_good);
   endtask
 
+  localparam int VOTE_FIELDS = 12;
+
+  `define TB_VOTE_FLIP(target) \
+    begin \
+      bit_index = int'(rng.range(0, $bits(target.copy_q[0]) - 1)); \
+      target.copy_q[copy][bit_index] = !target.copy_q[copy][bit_index]; \
+    end
+
+  // One bit of one copy of a voted register of the write side, flipped after the inputs of the
+  // cycle are driven. A control copy of the data channel outvoted while an unreported beat is
+  // presented is owed a report for that beat.
+  task automatic flip_vote(int field);
+    int copy;
+    int bit_index;
+    int entry;
+    bit owed;
+    copy = int'(rng.range(0, 2));
+    entry = int'(rng.range(0, 15));
+    owed = field < 3 && u_dut.u_wr.w_valid && !u_dut.u_wr.u_wd_check.w_reported_q;
+    case (field)
+      0: `TB_VOTE_FLIP(u_dut.u_wr.u_w_valid)
+      1: `TB_VOTE_FLIP(u_dut.u_wr.u_w_last)
+      2: `TB_VOTE_FLIP(u_dut.u_wr.u_send_cnt)
+      3: `TB_VOTE_FLIP(u_dut.u_wr.u_aw_valid)
+      4: `TB_VOTE_FLIP(u_dut.u_wr.u_aw_hide)
+      5: `TB_VOTE_FLIP(u_dut.u_wr.u_aw_len)
+      6: `TB_VOTE_FLIP(u_dut.u_wr.u_queue_wr)
+      7: `TB_VOTE_FLIP(u_dut.u_wr.u_queue_issue)
+      8: `TB_VOTE_FLIP(u_dut.u_wr.u_queue_send)
+      9: `TB_VOTE_FLIP(u_dut.u_wr.u_queue_resp)
+      10: `TB_VOTE_FLIP(u_dut.u_wr.u_split_valid)
+      default:
+      case (entry)
+        0: `TB_VOTE_FLIP(u_dut.u_wr.g_len[0].u_len)
+        1: `TB_VOTE_FLIP(u_dut.u_wr.g_len[1].u_len)
+        2: `TB_VOTE_FLIP(u_dut.u_wr.g_len[2].u_len)
+        3: `TB_VOTE_FLIP(u_dut.u_wr.g_len[3].u_len)
+        4: `TB_VOTE_FLIP(u_dut.u_wr.g_len[4].u_len)
+        5: `TB_VOTE_FLIP(u_dut.u_wr.g_len[5].u_len)
+        6: `TB_VOTE_FLIP(u_dut.u_wr.g_len[6].u_len)
+        7: `TB_VOTE_FLIP(u_dut.u_wr.g_len[7].u_len)
+        8: `TB_VOTE_FLIP(u_dut.u_wr.g_len[8].u_len)
+        9: `TB_VOTE_FLIP(u_dut.u_wr.g_len[9].u_len)
+        10: `TB_VOTE_FLIP(u_dut.u_wr.g_len[10].u_len)
+        11: `TB_VOTE_FLIP(u_dut.u_wr.g_len[11].u_len)
+        12: `TB_VOTE_FLIP(u_dut.u_wr.g_len[12].u_len)
+        13: `TB_VOTE_FLIP(u_dut.u_wr.g_len[13].u_len)
+        14: `TB_VOTE_FLIP(u_dut.u_wr.g_len[14].u_len)
+        default: `TB_VOTE_FLIP(u_dut.u_wr.g_len[15].u_len)
+      endcase
+    endcase
+    vote_flips++;
+    if (owed) begin
+      reg_flips_owed++;
+      vote_flips_shown++;
+    end
+  endtask
+
+  `undef TB_VOTE_FLIP
+
+  // Single upsets of the voted copies among random writes, 4 KiB splits and backpressure. The
+  // bus must stay legal (WLAST on the burst's last beat, valid and payload held until ready),
+  // memory must end equal to the written image, and only a control copy of the data channel
+  // outvoted under a presented beat is reported.
+  task automatic scen_write_votes();
+    scenario_start("write_votes");
+    $assertoff(0, u_dut.u_mnt_dma_chk.a_wr_copies_agree);
+    $assertoff(0, u_dut.u_mnt_dma_chk.a_wd_reg_good);
+    knobs_random();
+    mem.wready_pct = int'(rng.range(30, 70));
+    add_writes(wr_base(22), 150, 30, 30);
+    while (!all_drained() && !watchdog_fired) begin
+      @(negedge clk);
+      #1;
+      if (rng.chance(25)) flip_vote(int'(rng.range(0, VOTE_FIELDS - 1)));
+    end
+    scenario_end(100000);
+    if (reg_flips_owed != 0) tb_fail($sformatf("%0d control copy flips not flagged", reg_flips_owed));
+    $asserton(0, u_dut.u_mnt_dma_chk.a_wr_copies_agree);
+    $asserton(0, u_dut.u_mnt_dma_chk.a_wd_reg_good);
+  endtask
+
   // read errors stream while write errors wait for the report port
   task automatic scen_error_collision();
     int unsigned page_beats = PAGE_BYTES / N;
@@ -871,6 +955,7 @@ module tb_mnt_dma #(
     scen_write_random();
     scen_write_errors();
     scen_write_code();
+    scen_write_votes();
     scen_error_collision();
     scen_mixed();
     scen_read_throughput();
@@ -885,8 +970,11 @@ module tb_mnt_dma #(
     $display("dma read error reports dropped for a write error held %0d times", sb.rd_err_drops);
     $display("dma write data: %0d beats taken with a bad code, %0d data register flips",
              code_bad_taken, reg_flips);
+    $display("dma voted copies: %0d flips, %0d of them under a presented beat and reported",
+             vote_flips, vote_flips_shown);
     if (sb.total_rd_splits == 0 || sb.total_wr_splits == 0 || sb.reports_seen == 0 ||
-        sb.total_dones == 0 || code_bad_taken == 0 || reg_flips == 0)
+        sb.total_dones == 0 || code_bad_taken == 0 || reg_flips == 0 || vote_flips == 0 ||
+        vote_flips_shown == 0)
       tb_fail("part of the stimulus never ran");
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || sb.errors != 0 || tb_errors != 0) $fatal(1, "dma testbench failed");
