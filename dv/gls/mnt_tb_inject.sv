@@ -300,6 +300,11 @@ module mnt_tb_inject #(
     ok  = 1'b0;
   endtask
 
+  task automatic dma_wctl_flip(int field, int copy, int bit_index, output bit ok);
+    $error("gate level: no voted register copy to flip");
+    ok = 1'b0;
+  endtask
+
   task automatic wbuf_checks(bit on);
   endtask
 

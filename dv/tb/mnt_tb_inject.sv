@@ -1407,6 +1407,71 @@ module mnt_tb_inject #(
     ok = 1'b1;
   endtask
 
+  localparam int WCTL_VALID = 0;
+  localparam int WCTL_LAST = 1;
+  localparam int WCTL_COUNT = 2;
+  localparam int WCTL_AW_VALID = 3;
+  localparam int WCTL_AW_LEN = 4;
+  localparam int WCTL_SEND_PTR = 5;
+  localparam int WCTL_SEND_LEN = 6;
+
+`ifndef VERILATOR
+  `define MNT_VOTE_FLIP(target) \
+    begin \
+      if (bit_index < $bits(target.copy_q[0])) begin \
+        target.copy_q[copy][bit_index] = !target.copy_q[copy][bit_index]; \
+        ok = 1'b1; \
+      end \
+    end
+`endif
+
+  // One bit of one of the three copies of a voted register of the DMA's write side, flipped at
+  // the time of the call: WVALID, WLAST, the send count, AWVALID, the AW length, the send pointer
+  // or the length of the burst whose beats are being sent. The other two copies outvote it. In
+  // a Verilator build the write is refused and ok is 0.
+  task automatic dma_wctl_flip(int field, int copy, int bit_index, output bit ok);
+`ifndef VERILATOR
+    int slot;
+`endif
+    ok = 1'b0;
+    if (copy < 0 || copy > 2 || bit_index < 0) return;
+`ifndef VERILATOR
+    slot = int'(tb.dut.u_dma.u_wr.queue_send[3:0]);
+    case (field)
+      WCTL_VALID: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.u_w_valid)
+      WCTL_LAST: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.u_w_last)
+      WCTL_COUNT: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.u_send_cnt)
+      WCTL_AW_VALID: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.u_aw_valid)
+      WCTL_AW_LEN: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.u_aw_len)
+      WCTL_SEND_PTR: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.u_queue_send)
+      WCTL_SEND_LEN:
+      case (slot)
+        0: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[0].u_len)
+        1: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[1].u_len)
+        2: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[2].u_len)
+        3: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[3].u_len)
+        4: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[4].u_len)
+        5: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[5].u_len)
+        6: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[6].u_len)
+        7: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[7].u_len)
+        8: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[8].u_len)
+        9: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[9].u_len)
+        10: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[10].u_len)
+        11: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[11].u_len)
+        12: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[12].u_len)
+        13: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[13].u_len)
+        14: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[14].u_len)
+        default: `MNT_VOTE_FLIP(tb.dut.u_dma.u_wr.g_len[15].u_len)
+      endcase
+      default: ;
+    endcase
+`endif
+  endtask
+
+`ifndef VERILATOR
+  `undef MNT_VOTE_FLIP
+`endif
+
   // the bound checkers of the output stage and the DMA, whose beat code and write data
   // assertions a flip above breaks on purpose
   task automatic wbuf_checks(bit on);
