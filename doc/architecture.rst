@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, the output stage's re-check of every drained pixel, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, and the DMA's request parity and its write data check.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, the output stage's re-check of every drained pixel, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, and the DMA's request parity, its write data check and the second and third copies of the voted registers of its write side.
 
 Naming
 ------
@@ -227,10 +227,14 @@ A burst that fails as it enters the register is hidden. ARVALID (AWVALID) stays 
 
 The code of a write beat has N + 1 bits. Bit i is the even parity of byte i with its strobe, and bit N is a copy of ``last``. ``mnt_dma_wd_check`` checks it twice.
 
-* As the W register takes a beat, the parity of every byte with its strobe must match, and the copy of last must equal both the beat's ``last`` and its place, which is the last beat of the request's final part. WLAST also ends the first part of a request split at 4 KiB, so it is compared with the copy of last only in the final part. A beat that fails is loaded with WSTRB all low and sent like any other beat, because its burst address is already issued, and ``dma_out_wd_in_bad`` pulses in the cycle of the take.
-* While WVALID is high, the W register with the code taken into it is checked in every cycle, WLAST included, and the first failure of a beat pulses ``dma_out_wd_reg_bad`` once. The beat is already on the bus, so some of its bytes may be written, and the failed tile is written again by its retry. A beat that failed as it was taken is not checked again.
+* As the W register takes a beat, the parity of every byte with its strobe must match, and the copy of last must equal the beat's ``last``. In the final part of a request the copy of last must also equal the WLAST that is loaded with the beat, so it is set on the last beat of the request and on no other. WLAST also ends the first part of a request split at 4 KiB, where the copy of last is 0 on every beat, so in the first part the copy is compared with 0 and not with WLAST. A beat that fails is loaded with WSTRB all low and sent like any other beat, because its burst address is already issued, and ``dma_out_wd_in_bad`` pulses in the cycle of the take.
+* While WVALID is high, the W register with the code taken into it is checked in every cycle. The byte parities must match, and the copy of last is compared with WLAST in the final part of a request and with 0 in the first part of a split, as at the take. The beat also fails when the copies of WVALID, WLAST or the send count disagree (see below). The first failure of a beat pulses ``dma_out_wd_reg_bad`` once. The beat is already on the bus, so some of its bytes may be written, and the failed tile is written again by its retry. A beat that failed as it was taken is not checked again.
 
 Both flags are combinational from the port and the registers. Under abort the beats of bursts already issued are checked in the same way, and the beats that are taken only to be dropped are not checked.
+
+The write side keeps every register that decides whether a burst or a beat is presented, how long a burst is or where WLAST falls in three copies, and uses their majority vote (``mnt_dma_vote``). These are the four queue pointers, the length of every queue entry, the valid flag of the split register, AWVALID and its hide flag, the AW length, WVALID, WLAST and the count of beats sent in the burst. A check of a single register can only report an upset of these, and by then the slave has already framed its bursts by the wrong WVALID, WLAST or AWVALID, so the beats of later bursts land at other addresses and pass every check. Each copy is loaded at every edge with the next value formed from the votes, so a flipped copy is outvoted at once and rewritten at the next edge, and upsets of one register in different cycles do not add up. A single upset of a copy therefore leaves the bus unchanged: no burst or beat is added or dropped, WLAST stays on the last beat of every burst, and valid and payload are held until ready.
+
+When the copies of WVALID, WLAST or the send count disagree while a beat is presented, the beat fails its register check, so its tile is retried although nothing wrong reached the bus. A disagreement of these three while WVALID is low, and any disagreement of the other voted registers, is not reported, because nothing on the bus depends on the outvoted copy. The data, strobe, address, parity and response registers are single, and an upset there is found by the code and parity checks above.
 
 Weight and parameter loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -353,11 +357,13 @@ Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes and the 
 
 Every finished beat carries its code (see DMA clients) into the write buffer, formed at the lane output from the registers that the lane checks compare. The gate handles a beat whose output check failed (``beat_bad``) like a failed re-check result, so neither that beat nor any later beat of the tile is buffered, and the tile ends failed. The gate keeps the sources of every failure in the tile and the pixel of the first one.
 
-A failure that the DMA reports for a buffered beat fails the tile of that beat. ``mnt_out_wtrack`` keeps one slot per tile, in tile order, from the tile's first presented request to its end report, with the beats presented for the tile and not yet taken by the DMA and a fail flag. A dropped request that ends a tile ends its slot as well. The beats of a tile's requests are offered together and the DMA takes beats in the order they are offered, so a taken beat belongs to the oldest slot that still owes beats, and ``dma_out_wd_in_bad`` sets that slot's flag. The W register holds the last beat taken until WREADY, so ``dma_out_wd_reg_bad`` sets the flag of the slot of the last beat taken. Both flags come before the write response of the beat's burst, and a tile's end is reported only after the responses of all its requests, so the flag is read after it is set and the slot is not reused before. A failure is therefore charged to its own tile and never to another tile in flight, whichever bank that tile came from. Four slots are enough, because the walk starts no tile while four are in flight. The tracker is cleared under abort, when no failure is reported.
+A failure that the DMA reports for a buffered beat fails the tile of that beat. ``mnt_out_wtrack`` keeps one slot per tile, in tile order, from the tile's first presented request to its end report, with the beats presented for the tile and not yet taken by the DMA and a fail flag. A dropped request that ends a tile ends its slot as well. The beats of a tile's requests are offered together and the DMA takes beats in the order they are offered, so a taken beat belongs to the oldest slot that still owes beats, and ``dma_out_wd_in_bad`` sets that slot's flag. The W register holds the last beat taken until WREADY, so ``dma_out_wd_reg_bad`` sets the flag of the slot of the last beat taken. The register check reads only registers, so a ``dma_out_wd_reg_bad`` in a cycle in which the DMA also takes a new beat belongs to the beat still held in the register, which was taken in an earlier cycle, and it sets the flag of that beat's slot. A ``dma_out_wd_in_bad`` of the same cycle sets the flag of the new beat's slot. Both flags come before the write response of the beat's burst, and a tile's end is reported only after the responses of all its requests, so the flag is read after it is set and the slot is not reused before. A failure is therefore charged to its own tile and never to another tile in flight, whichever bank that tile came from. Four slots are enough, because the walk starts no tile while four are in flight. The tracker is cleared under abort, when no failure is reported.
 
 At the end report of a tile with a failure before the buffer or a set flag, ``out_cmd_drain_fault_src`` gives the sources (bit 0 the drain re-check, bit 1 an output check) with ``out_cmd_drain_fault``, and the pixel is that of the first failure before the buffer, or 0 when there was none.
 
 The command processor treats a drain fault like a failing verdict of that tile. It logs a CHECKER entry with syndrome bit 4 for the drain re-check and bit 6 for an output check, both when both failed, and a first attempt is retried while a second ends the layer as uncorrectable. The tile does not count as written. Its bank has already been freed, so the retry takes the next free bank like any pending retry, and the command processor keeps the records of drained tiles and of tiles waiting for a retry in ``mnt_cmd_retry``. The loop nest, the weight and parameter loads and the job issue are in ``mnt_cmd_sched``, and the bank table with the verdicts, drains and error-log entries is in ``mnt_cmd_bank``. A drain fault during an abort is dropped.
+
+A beat that fails its W register check while it is presented may already have written wrong bytes, and only the retry of its tile writes them again. The DMA therefore also sends the pulse to the command processor (``dma_cmd_wd_reg_bad``), which keeps a flag that the pulse sets and the start of every layer clears. A layer that ends through the clean abort while the flag is set ends with code UNCORRECTABLE and ``fault_o``, whatever the cause of the abort, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written. This holds also when the failed tile was retried before the abort. A layer that ends OK has retried every failed tile, so it needs no such rule. A beat that fails as it is taken writes no byte and does not set the flag.
 
 Output checks
 ~~~~~~~~~~~~~
