@@ -55,13 +55,17 @@ module mnt_dma_chk #(
     input logic       dma_cmd_err_valid_o,
     input logic [3:0] dma_cmd_err_code_o,
     input logic [2:0] dma_cmd_err_client_o,
+    input logic       dma_cmd_wd_reg_bad_o,
 
     input logic [3:0] rd_out_cnt_q,
     input logic [7:0] rd_tag_busy_q,
     input logic [4:0] wr_queue_wr_q,
     input logic [4:0] wr_queue_issue_q,
     input logic [4:0] wr_queue_send_q,
-    input logic [4:0] wr_queue_resp_q
+    input logic [4:0] wr_queue_resp_q,
+    input logic       wr_queue_differ,
+    input logic       wr_w_differ,
+    input logic       wr_w_reported_q
 );
 
   `include "mnt_params.vh"
@@ -303,6 +307,17 @@ module mnt_dma_chk #(
       axi_wvalid_o && axi_wstrb_o == '0);
   a_wd_reg_bad_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dma_out_wd_reg_bad_o |-> axi_wvalid_o);
+  a_wd_reg_bad_cmd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_cmd_wd_reg_bad_o == dma_out_wd_reg_bad_o);
+
+  // voted copies: equal in a fault-free run, and a disagreement of the data channel's control
+  // fails the presented beat unless that beat is already reported
+  a_wr_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_queue_differ && !wr_w_differ);
+  a_w_differ_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_w_differ && axi_wvalid_o && !wr_w_reported_q |-> dma_out_wd_reg_bad_o);
 
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rvalid_i |->
@@ -421,10 +436,14 @@ bind mnt_dma mnt_dma_chk #(
     .dma_cmd_err_valid_o (dma_cmd_err_valid_o),
     .dma_cmd_err_code_o  (dma_cmd_err_code_o),
     .dma_cmd_err_client_o(dma_cmd_err_client_o),
+    .dma_cmd_wd_reg_bad_o(dma_cmd_wd_reg_bad_o),
     .rd_out_cnt_q        (u_rd.out_cnt_q),
     .rd_tag_busy_q       (u_rd.tag_busy_q),
-    .wr_queue_wr_q       (u_wr.queue_wr_q),
-    .wr_queue_issue_q    (u_wr.queue_issue_q),
-    .wr_queue_send_q     (u_wr.queue_send_q),
-    .wr_queue_resp_q     (u_wr.queue_resp_q)
+    .wr_queue_wr_q       (u_wr.queue_wr),
+    .wr_queue_issue_q    (u_wr.queue_issue),
+    .wr_queue_send_q     (u_wr.queue_send),
+    .wr_queue_resp_q     (u_wr.queue_resp),
+    .wr_queue_differ     (u_wr.queue_differ),
+    .wr_w_differ         (u_wr.w_differ),
+    .wr_w_reported_q     (u_wr.u_wd_check.w_reported_q)
 );
