@@ -552,13 +552,15 @@ Requests that meet
      - no entry, no retry. The bursts already issued are completed with their buffered beats and checks, and a beat that fails as it is taken into the write data register is sent with WSTRB all low. A failure of the write data register while its beat is presented makes the layer end UNCORRECTABLE with ``fault_o``, as it does at any time in the layer
    * - an output check fails in a tile whose drain re-check also fails
      - one entry of kind CHECKER with syndrome bits 4 and 6, then one retry of the tile
+   * - a clean abort, for any cause, in a layer in which the AXI write data register failed its check while its beat was presented, also after the tile's retry
+     - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, and LAYER_STATUS bits 10:8 and ERR_ADDR are not written. This outcome takes precedence over those of the other rows
    * - an output check fails in the second attempt of a tile
      - the layer ends with code UNCORRECTABLE and ``fault_o`` rises, like a second failed drain re-check
 
 AXI master
 ----------
 
-Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for local conflicts of at most 64 consecutive cycles. The engine reads only the descriptor, the parameter tables of the layer's k-groups, the weight blob and the words of the input pixels, so it never reads the gap between input rows or planes. A write address is issued only when all of its burst's data is ready, so WVALID follows AWVALID without waiting on the engine. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
+Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for local conflicts of at most 64 consecutive cycles. The engine reads only the descriptor, the parameter tables of the layer's k-groups, the weight blob and the words of the input pixels, so it never reads the gap between input rows or planes. A write address is issued only when all of its burst's data is ready, so WVALID follows AWVALID without waiting on the engine. A single upset of the control of the write channels neither adds, drops nor reshapes a burst or a beat, and AWVALID, AWLEN, WVALID and WLAST are held until their handshake. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
 
 Utilization
 -----------
