@@ -150,6 +150,7 @@ module mnt_out #(
   wire [HALF*K-1:0] sel_bias_code;
   wire [HALF*K-1:0] sel_mult_code;
   wire [HALF*K-1:0] sel_shift_code;
+  wire param_stale;
   wire param_idle;
 
   // codes of the captured pixel
@@ -226,6 +227,8 @@ module mnt_out #(
       .bias_code_o           (sel_bias_code),
       .mult_code_o           (sel_mult_code),
       .shift_code_o          (sel_shift_code),
+      .lane_buf_i            (code_kgroup[0]),
+      .stale_o               (param_stale),
       .idle_o                (param_idle)
   );
 
@@ -537,6 +540,7 @@ module mnt_out #(
       .flush_i        (cmd_abort_i || cmd_layer_start_i),
       .stage_en_i     (stage_en),
       .emit_par_i     ((^code_live_par) ^ code_flag_par ^ code_sub[0]),
+      .param_stale_i  (param_stale),
       .int_valid_i    (int_out_valid),
       .int_high_i     (int_out_high),
       .int_live_i     (int_out_meta[N-1:0]),

@@ -6,9 +6,11 @@ module mnt_out_beat_check #(
     input wire rst_ni,
     input wire flush_i,
 
-    // parity of the int8 sideband, carried beside the lane stages
+    // parity of the int8 sideband, carried beside the lane stages, with a stale parameter of the
+    // emitted half
     input wire [8:0] stage_en_i,
     input wire       emit_par_i,
+    input wire       param_stale_i,
 
     // one half of an int8 pixel at the lane output
     input wire               int_valid_i,
@@ -63,19 +65,23 @@ module mnt_out_beat_check #(
     end
   endfunction
 
-  // int8 sideband parity
+  // int8 sideband parity and the failures found before the lanes
   reg [LANE_STAGES:1] par_q;
+  reg [LANE_STAGES:1] ahead_bad_q;
   integer s;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       par_q <= {LANE_STAGES{1'b0}};
+      ahead_bad_q <= {LANE_STAGES{1'b0}};
     end else begin
       if (stage_en_i[0]) begin
         par_q[1] <= emit_par_i;
+        ahead_bad_q[1] <= param_stale_i;
       end
       for (s = 2; s <= LANE_STAGES; s = s + 1) begin
         if (stage_en_i[s-1]) begin
           par_q[s] <= par_q[s-1];
+          ahead_bad_q[s] <= ahead_bad_q[s-1];
         end
       end
     end
@@ -97,7 +103,7 @@ module mnt_out_beat_check #(
   end
 
   wire int_par_bad = (^{int_live_i, int_last_i, int_tile_last_i, int_high_i}) != par_q[LANE_STAGES];
-  wire half_bad = (|lane_bad_i) || (|id_bad) || int_par_bad;
+  wire half_bad = (|lane_bad_i) || (|id_bad) || int_par_bad || ahead_bad_q[LANE_STAGES];
 
   reg [HALF-1:0] byte_par;
   integer b;

@@ -32,6 +32,10 @@ module mnt_out_param #(
     output wire [(N/2)*K-1:0] mult_code_o,
     output wire [(N/2)*K-1:0] shift_code_o,
 
+    // buffer the lanes expect, and a selected parameter left by another load
+    input  wire lane_buf_i,
+    output wire stale_o,
+
     output wire idle_o
 );
 
@@ -59,13 +63,15 @@ module mnt_out_param #(
   reg [ADDR_W-1:0] param_base_q;
   reg [BEAT_IDX_W-1:0] beat_q;
   reg done_q;
+  reg failed_q;
+  wire complete;
 
   // two buffers, four quarter words each of bias and multiplier
   reg [WORD_W-1:0] bias_q[0:7];
   reg [WORD_W-1:0] mult_q[0:7];
   reg [N*SHIFT_W-1:0] shift_q[0:1];
 
-  wire accept = cmd_out_param_valid_i && !busy_q && !cmd_abort_i;
+  wire accept = cmd_out_param_valid_i && !busy_q && !done_q && !failed_q && !cmd_abort_i;
   wire beat = dma_out_rd_valid_i && busy_q && !req_valid_q && !cmd_abort_i;
   wire beat_final = beat && (beat_q == SHIFT_BEAT);
 
@@ -83,8 +89,14 @@ module mnt_out_param #(
       req_addr_q <= {ADDR_W{1'b0}};
       beat_q <= {BEAT_IDX_W{1'b0}};
       done_q <= 1'b0;
+      failed_q <= 1'b0;
     end else begin
       done_q <= beat_final;
+      if (cmd_abort_i || cmd_layer_start_i) begin
+        failed_q <= 1'b0;
+      end else if (done_q && !complete) begin
+        failed_q <= 1'b1;
+      end
       if (req_valid_q && dma_out_rd_ready_i) begin
         req_valid_q <= 1'b0;
       end
@@ -124,6 +136,7 @@ module mnt_out_param #(
 
   wire bias_write = beat && (beat_q < MULT_BEAT);
   wire mult_write = beat && (beat_q >= MULT_BEAT) && (beat_q < SHIFT_BEAT);
+  wire shift_write = beat_final;
   wire [2:0] slot = {buf_q, beat_q[1:0]};
 
   always @(posedge clk_i) begin
@@ -133,7 +146,7 @@ module mnt_out_param #(
     if (mult_write) begin
       mult_q[slot] <= dma_rd_data_i;
     end
-    if (beat_final) begin
+    if (shift_write) begin
       shift_q[buf_q] <= shift_bytes;
     end
   end
@@ -151,14 +164,17 @@ module mnt_out_param #(
       .data_i       (dma_rd_data_i),
       .bias_write_i (bias_write),
       .mult_write_i (mult_write),
-      .shift_write_i(beat_final),
+      .shift_write_i(shift_write),
       .slot_i       (slot),
       .shift_slot_i (buf_q),
       .sel_buf_i    (sel_buf_i),
       .sel_half_i   (sel_half_i),
       .bias_code_o  (bias_code_o),
       .mult_code_o  (mult_code_o),
-      .shift_code_o (shift_code_o)
+      .shift_code_o (shift_code_o),
+      .lane_buf_i   (lane_buf_i),
+      .stale_o      (stale_o),
+      .complete_o   (complete)
   );
 
   // half h holds quarters 2h and 2h + 1
@@ -170,8 +186,11 @@ module mnt_out_param #(
   assign mult_o = {mult_q[quarter_high], mult_q[quarter_low]};
   assign shift_o = sel_half_i ? shift_buf[N*SHIFT_W-1:HALF*SHIFT_W] : shift_buf[HALF*SHIFT_W-1:0];
 
-  assign out_cmd_param_ready_o = !busy_q || cmd_abort_i;
-  assign out_cmd_param_done_o = done_q;
+  assign out_cmd_param_ready_o = (!busy_q && !done_q && !failed_q) || cmd_abort_i;
+  // A load with a beat whose code was not written never reports done, and no later load is taken
+  // from the cycle of its done on until the abort, because the command processor would take the
+  // next done as this load's.
+  assign out_cmd_param_done_o = done_q && complete;
   assign out_dma_rd_valid_o = req_valid_q;
   assign out_dma_rd_addr_o = req_addr_q;
   assign out_dma_rd_len_o = PARAM_LEN;
