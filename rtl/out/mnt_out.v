@@ -114,6 +114,7 @@ module mnt_out #(
   wire [3:0] rd_live_par;
   wire rd_flag_par;
   wire [1:0] rd_kgroup;
+  wire rd_bad;
   wire req_push;
   wire [ADDR_W-1:0] req_addr;
   wire [3:0] req_len;
@@ -161,6 +162,7 @@ module mnt_out #(
   wire [1:0] code_kgroup;
   wire [3:0] code_live_par;
   wire code_flag_par;
+  wire code_walk_bad;
 
   // read sideband until the data returns
   reg [ACC_RD_LAT-1:0] rd_valid_d_q;
@@ -265,6 +267,7 @@ module mnt_out #(
       .rd_live_par_o         (rd_live_par),
       .rd_flag_par_o         (rd_flag_par),
       .rd_kgroup_o           (rd_kgroup),
+      .rd_bad_o              (rd_bad),
       .req_push_o            (req_push),
       .req_addr_o            (req_addr),
       .req_len_o             (req_len),
@@ -337,6 +340,7 @@ module mnt_out #(
       .rd_kgroup_i   (rd_kgroup),
       .rd_live_par_i (rd_live_par),
       .rd_flag_par_i (rd_flag_par),
+      .rd_bad_i      (rd_bad),
       .take_i        (cap_take),
       .data_i        (acc_out_rd_data_i[N*ACC_W-1:0]),
       .emit_valid_i  (emit_valid_q),
@@ -347,7 +351,8 @@ module mnt_out #(
       .pixel_o       (code_pixel),
       .kgroup_o      (code_kgroup),
       .live_par_o    (code_live_par),
-      .flag_par_o    (code_flag_par)
+      .flag_par_o    (code_flag_par),
+      .bad_o         (code_walk_bad)
   );
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -540,6 +545,7 @@ module mnt_out #(
       .flush_i        (cmd_abort_i || cmd_layer_start_i),
       .stage_en_i     (stage_en),
       .emit_par_i     ((^code_live_par) ^ code_flag_par ^ code_sub[0]),
+      .walk_bad_i     (code_walk_bad),
       .param_stale_i  (param_stale),
       .int_valid_i    (int_out_valid),
       .int_high_i     (int_out_high),

@@ -6,10 +6,11 @@ module mnt_out_beat_check #(
     input wire rst_ni,
     input wire flush_i,
 
-    // parity of the int8 sideband, carried beside the lane stages, with a stale parameter of the
-    // emitted half
+    // parity of the int8 sideband, carried beside the lane stages, with a failed walk check of
+    // the pixel and a stale parameter of the emitted half
     input wire [8:0] stage_en_i,
     input wire       emit_par_i,
+    input wire       walk_bad_i,
     input wire       param_stale_i,
 
     // one half of an int8 pixel at the lane output
@@ -76,7 +77,7 @@ module mnt_out_beat_check #(
     end else begin
       if (stage_en_i[0]) begin
         par_q[1] <= emit_par_i;
-        ahead_bad_q[1] <= param_stale_i;
+        ahead_bad_q[1] <= walk_bad_i || param_stale_i;
       end
       for (s = 2; s <= LANE_STAGES; s = s + 1) begin
         if (stage_en_i[s-1]) begin
@@ -151,6 +152,7 @@ module mnt_out_beat_check #(
   reg raw_pixel_q;
   reg [3:0] raw_live_par_q;
   reg raw_flag_par_q;
+  reg raw_walk_bad_q;
 
   always @(posedge clk_i) begin
     if (raw_load_i) begin
@@ -159,6 +161,7 @@ module mnt_out_beat_check #(
       raw_pixel_q <= pixel_i;
       raw_live_par_q <= live_par_i;
       raw_flag_par_q <= flag_par_i;
+      raw_walk_bad_q <= walk_bad_i;
     end
   end
 
@@ -206,7 +209,8 @@ module mnt_out_beat_check #(
   wire raw_flag_bad = raw_final ? ((raw_last_i ^ raw_tile_last_i) != raw_flag_par_q) :
       (raw_last_i || raw_tile_last_i);
   wire raw_bad = (|word_bad) || (|strb_split) || ((^strb_lead) != raw_live_par_q[raw_sub_q]) ||
-      (raw_end_i != raw_final) || raw_flag_bad || ({raw_pixel_q, raw_sub_q} != pos_q);
+      (raw_end_i != raw_final) || raw_flag_bad || ({raw_pixel_q, raw_sub_q} != pos_q) ||
+      raw_walk_bad_q;
 
   reg [N-1:0] raw_par;
   integer r;

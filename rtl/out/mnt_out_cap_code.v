@@ -10,6 +10,7 @@ module mnt_out_cap_code #(
     input wire [1:0] rd_kgroup_i,
     input wire [3:0] rd_live_par_i,
     input wire       rd_flag_par_i,
+    input wire       rd_bad_i,
 
     // capture of the read data the drain re-check sees
     input wire            take_i,
@@ -25,7 +26,8 @@ module mnt_out_cap_code #(
     output wire               pixel_o,
     output wire [        1:0] kgroup_o,
     output wire [        3:0] live_par_o,
-    output wire               flag_par_o
+    output wire               flag_par_o,
+    output wire               bad_o
 );
 
   // shared sizes, only some are used here
@@ -35,7 +37,7 @@ module mnt_out_cap_code #(
 
   localparam integer HALF = N / 2;
   localparam integer QUARTER = N / 4;
-  localparam integer META_W = 8;
+  localparam integer META_W = 9;
   localparam [K-1:0] ONES = {K{1'b1}};
 
   function [K-1:0] mod_add;
@@ -59,7 +61,7 @@ module mnt_out_cap_code #(
         meta_d_q[d] <= {META_W{1'b0}};
       end
     end else begin
-      meta_d_q[0] <= {rd_flag_par_i, rd_live_par_i, rd_kgroup_i, rd_pixel_i};
+      meta_d_q[0] <= {rd_bad_i, rd_flag_par_i, rd_live_par_i, rd_kgroup_i, rd_pixel_i};
       for (d = 1; d < ACC_RD_LAT; d = d + 1) begin
         meta_d_q[d] <= meta_d_q[d-1];
       end
@@ -122,6 +124,6 @@ module mnt_out_cap_code #(
   assign half_code_o = emit_sub_i[0] ? code_q[N*K-1:HALF*K] : code_q[HALF*K-1:0];
   assign quarter_code_o = quarter_code;
   assign sub_o = sub_q;
-  assign {flag_par_o, live_par_o, kgroup_o, pixel_o} = meta_q;
+  assign {bad_o, flag_par_o, live_par_o, kgroup_o, pixel_o} = meta_q;
 
 endmodule

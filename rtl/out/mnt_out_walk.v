@@ -35,6 +35,7 @@ module mnt_out_walk #(
     output wire [            3:0] rd_live_par_o,
     output wire                   rd_flag_par_o,
     output wire [            1:0] rd_kgroup_o,
+    output wire                   rd_bad_o,
 
     // write requests and tile entries
     output wire                           req_push_o,
@@ -331,21 +332,48 @@ module mnt_out_walk #(
     end
   end
 
-  // codes of the read sideband
+  // codes of the read sideband, and the walk's own check
   mnt_out_walk_code #(
       .N(N)
   ) u_code (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start),
-      .live_i       (live_s2),
-      .kgroup_i     (next_kgroup_q[1:0]),
-      .issue_i      (issue),
-      .close_i      (close),
-      .tile_end_i   (tile_end),
-      .rd_live_par_o(rd_live_par_o),
-      .rd_flag_par_o(rd_flag_par_o),
-      .rd_kgroup_o  (rd_kgroup_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_raw_i      (cmd_cfg_raw_i),
+      .cfg_k_i        (cmd_cfg_k_i),
+      .cfg_w_out_i    (cmd_cfg_w_out_i),
+      .cfg_out_base_i (cmd_cfg_out_base_i),
+      .cfg_out_plane_i(cmd_cfg_out_plane_i),
+      .cfg_out_row_i  (cmd_cfg_out_row_i),
+      .flush_i        (cmd_abort_i || cmd_layer_start_i),
+      .take_i         (take),
+      .job_bank_i     (cmd_out_drain_bank_i),
+      .job_kgroup_i   (cmd_out_drain_kgroup_i),
+      .job_oy_i       (cmd_out_drain_oy_i),
+      .job_ox_i       (cmd_out_drain_ox_i),
+      .job_pixels_i   (cmd_out_drain_pixels_i),
+      .next_valid_i   (next_valid_q),
+      .next_bank_i    (next_bank_q),
+      .next_kgroup_i  (next_kgroup_q),
+      .next_oy_i      (next_oy_q),
+      .next_ox_i      (next_ox_q),
+      .next_pixels_i  (next_pixels_q),
+      .start_i        (start),
+      .issue_i        (issue),
+      .rd_en_i        (rd_en_q),
+      .rd_bank_i      (rd_bank_q),
+      .rd_pixel_i     (rd_pixel_q),
+      .rd_req_last_i  (rd_req_last_q),
+      .rd_tile_last_i (rd_tile_last_q),
+      .rd_buf_i       (rd_buf_q),
+      .req_push_i     (req_push_q),
+      .req_addr_i     (req_addr_q),
+      .req_len_i      (req_len_q),
+      .tile_push_i    (tile_push_q),
+      .tile_kgroup_i  (tile_kgroup_q),
+      .rd_live_par_o  (rd_live_par_o),
+      .rd_flag_par_o  (rd_flag_par_o),
+      .rd_kgroup_o    (rd_kgroup_o),
+      .rd_bad_o       (rd_bad_o)
   );
 
   // beats reserved in the pipeline and the beat buffer, a gated beat returns its credit
