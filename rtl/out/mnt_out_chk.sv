@@ -110,7 +110,11 @@ module mnt_out_chk #(
     input logic [          N-1:0] beat_out_strb,
     input logic                   beat_out_last,
     input logic [            N:0] beat_code,
-    input logic                   beat_bad
+    input logic                   beat_bad,
+    input logic                   walk_bad,
+    input logic                   param_stale,
+    input logic                   param_final,
+    input logic                   param_complete
 );
 
   // shared sizes, only some are used here
@@ -531,6 +535,15 @@ module mnt_out_chk #(
   a_beat_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_out && live |-> !beat_bad);
 
+  // the walk agrees with its own check, every emitted half reads parameters of the last load of
+  // its buffer, and every beat of a load has its code written when the last beat arrives
+  a_walk_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_acc_rd_en_o && live |-> !walk_bad);
+  a_param_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_int && live |-> !param_stale);
+  a_param_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) param_final && live |=> param_complete);
+
   // handshake stability
   a_param_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -826,5 +839,9 @@ bind mnt_out mnt_out_chk #(
     .beat_out_strb              (beat_strb),
     .beat_out_last              (beat_last),
     .beat_code                  (beat_code),
-    .beat_bad                   (beat_bad)
+    .beat_bad                   (beat_bad),
+    .walk_bad                   (rd_bad),
+    .param_stale                (param_stale),
+    .param_final                (u_param.beat_final),
+    .param_complete             (u_param.complete)
 );
