@@ -1268,6 +1268,91 @@ module mnt_tb_inject #(
 `endif
   endtask
 
+  // One bit of the output walk's registers, flipped at the first negative edge from the call on at
+  // which the register holds a job: field 0 the pixel count (the pixel index act_pixel_q, then the
+  // pixels left act_left_q), 1 the address (act_addr_q, act_row_next_q, open_addr_q), 2 the
+  // k-group (act_kgroup_q of the walked job, then next_kgroup_q of the waiting one). ok is 0 when
+  // the bit does not exist or no job came within OUT_WAIT_MAX cycles.
+  task automatic out_walk_flip(int field, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output bit ok);
+    bit waiting;
+    bit found;
+    int bits;
+    case (field)
+      0: bits = $bits(tb.dut.u_out.u_walk.act_pixel_q) + $bits(tb.dut.u_out.u_walk.act_left_q);
+      1:
+      bits = $bits(tb.dut.u_out.u_walk.act_addr_q) + $bits(tb.dut.u_out.u_walk.act_row_next_q) +
+          $bits(tb.dut.u_out.u_walk.open_addr_q);
+      2: bits = $bits(tb.dut.u_out.u_walk.act_kgroup_q) + $bits(tb.dut.u_out.u_walk.next_kgroup_q);
+      default: bits = 0;
+    endcase
+    old = '0;
+    now = '0;
+    ok = 1'b0;
+    if (bit_index < 0 || bit_index >= bits) return;
+    waiting = field == 2 && bit_index >= $bits(tb.dut.u_out.u_walk.act_kgroup_q);
+    found = 1'b0;
+    for (int cycle = 0; cycle < OUT_WAIT_MAX && !found; cycle++) begin
+      @(negedge tb.clk);
+      if (waiting) found = (tb.dut.u_out.u_walk.next_valid_q === 1'b1);
+      else found = (tb.dut.u_out.u_walk.act_valid_q === 1'b1);
+    end
+    if (!found) return;
+    out_index = bit_index;
+    out_bits = 0;
+    out_ok = 1'b0;
+    out_old = '0;
+    out_now = '0;
+    case (field)
+      0: begin
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.act_pixel_q)
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.act_left_q)
+      end
+      1: begin
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.act_addr_q)
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.act_row_next_q)
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.open_addr_q)
+      end
+      2: begin
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.act_kgroup_q)
+        `MNT_OUT_FLIP(tb.dut.u_out.u_walk.next_kgroup_q)
+      end
+      default: ;
+    endcase
+    old = out_old;
+    now = out_now;
+    ok  = out_ok;
+  endtask
+
+  // The write of parameter beat `beat` (0 to 3 bias, 4 to 7 multiplier, 8 shift) of the next load
+  // that starts after the call is suppressed for both the value and its code, as a lost write
+  // enable would. Verilator refuses the force, so there nothing is suppressed.
+  task automatic out_param_write_drop(int beat);
+    bit found;
+    found = 1'b0;
+    for (int cycle = 0; cycle < OUT_WAIT_MAX * 10 && !found; cycle++) begin
+      @(negedge tb.clk);
+      found = (tb.dut.u_out.u_param.accept === 1'b1);
+    end
+    if (!found) return;
+    found = 1'b0;
+    for (int cycle = 0; cycle < OUT_WAIT_MAX && !found; cycle++) begin
+      @(negedge tb.clk);
+      found = (tb.dut.u_out.u_param.beat === 1'b1 && int'(tb.dut.u_out.u_param.beat_q) == beat);
+    end
+    if (!found) return;
+`ifndef VERILATOR
+    if (beat < 4) force tb.dut.u_out.u_param.bias_write = 1'b0;
+    else if (beat < 8) force tb.dut.u_out.u_param.mult_write = 1'b0;
+    else force tb.dut.u_out.u_param.shift_write = 1'b0;
+    @(posedge tb.clk);
+    #1;
+    release tb.dut.u_out.u_param.bias_write;
+    release tb.dut.u_out.u_param.mult_write;
+    release tb.dut.u_out.u_param.shift_write;
+`endif
+  endtask
+
   `undef MNT_OUT_FLIP
   `undef MNT_OUT_FLIP_BIT
 
