@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, the output stage's re-check of every drained pixel, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, and the DMA's request parity and its write data check.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest, the output stage's re-check of every drained pixel, its second walk of every drain job, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, and the DMA's request parity and its write data check.
 
 Naming
 ------
@@ -240,6 +240,8 @@ Weight and parameter loads
 The weight loader trusts none of its position counters alone, because a row fetched from the wrong address or stored in the wrong place gets a matching filter entry and passes every later check. ``mnt_wgt_poschk`` keeps its own copy of the command's first slot and k-group and computes the load's end address with its own multiplier. In every cycle of a load's run state it compares the request address, plus the bytes still to be requested, with that end address, and it compares every commit position, plus the beats still to be committed, with the end slot. The end address is held in 33 bits, so a weight blob that ends exactly at 2^32 is bounded like any other, and the request end is compared with its lower 32 bits. A request is offered to the DMA only while its address is beat-aligned and lies in the load's own part of the weight blob, from its own start address up to the end address, and while its length fits between the address and the end address. An upset of the request address, the request count, the k-group or the offset therefore never reads other memory. A request held back this way counts as a disagreement, and so does a count flipped to zero, which stops the requests of the load. It also counts the beats in the landing buffer twice (reservations less the beats owed, and the write pointer less the commit pointer) and the beats in the filter builders twice (feed pointer less commit pointer, and the stage valid flags), and it checks that the landing half selected for the first builder stage is that of the beat before the feed pointer.
 
 A commit whose slot register lies outside the load's own slots (s to s + P − 1 modulo 64) writes neither the weight store nor the filter store. The compare is made on the register that addresses the stores, in the cycle of the write, so a misplaced commit never changes a slot that a running tile reads. Any disagreement of the position check, a blocked commit included, pulses ``wgt_acc_fault`` for both banks, one bank in the cycle after the disagreement and the other one cycle later, so the tiles in flight end with the verdict CHECKER and are retried. The disagreement also keeps the load from reporting done. A load that has ended without its done holds ``wgt_cmd_load_ready`` low until the layer aborts, because the command processor would otherwise take the next load's done as that of the failed load. The k-group therefore never becomes resident, and the layer ends as UNCORRECTABLE, on a second CHECKER verdict while the disagreement lasts or otherwise through the stall bound. The load state leaves idle only while a command is open, rows are committed only in the run state, and ``wgt_cmd_load_done`` is given only for an open command from the idle state.
+
+The parameter load reports done only when the codes of all 9 beats have been written (see Output checks). Like the weight loader, a parameter load that ends without its done holds ``out_cmd_param_ready`` low until the layer aborts, so the k-group never becomes resident and the layer ends as UNCORRECTABLE through the stall bound. No load is taken in the cycle of a done, so the next load cannot start before the beats of the last one have been checked.
 
 Tile jobs
 ~~~~~~~~~
@@ -380,12 +382,26 @@ The codes start where each value enters the output stage.
      - ``mnt_out_cap_code``, from the bank read data that the drain re-check sees, as the pixel is captured
    * - live mask, request-last and tile-last of a pixel
      - parity of each quarter of the live mask, and the parity of the two flags
-     - ``mnt_out_walk_code``, where the walk takes the job and issues the pixel
+     - ``mnt_out_walk_code``, from its own copy of the job and its own counters
    * - k-group and pixel of a read
      - the k-group's two low bits and the pixel's lowest bit
-     - ``mnt_out_walk_code`` and the walk's pixel count
+     - ``mnt_out_walk_code`` for the k-group, the walk's read register for the pixel
+   * - bias, multiplier and shift slot
+     - the epoch of the load that wrote the code, stored beside it
+     - ``mnt_out_param_code``
 
 The tag of a parameter counts the beats of its load apart from the loader's own count, so a beat that is written to the wrong slot keeps the tag of the quarter it came from. The residues of a bias or multiplier beat are registered before the tag is added, so their codes are stored one cycle after the values, well before the load reports done. A lane subtracts from every operand code the tag it expects: the k-group bits of its read, the half from the emission position that ``mnt_out_cap_code`` counts apart from ``emit_sub_q``, and the quarter of the lane. An operand of another channel, half, buffer or k-group, or a parameter left in a buffer by the load two k-groups earlier, arrives with its own tag and fails the first check that reads it.
+
+A parameter left in its slot by an earlier load is caught by the load epochs, whatever its tag. Each buffer has an epoch bit that toggles as every load into the buffer starts, and ``mnt_out_param_code`` stores the epoch of the load beside every code it writes. A second bit per buffer holds the epoch that the lanes expect, which takes the load's epoch when the load's ninth beat arrives by the tag's own beat count. The buffer of the expected epoch is named by the k-group bit that the lane side carries, not by the datapath's select. Every emitted half compares the stored epochs of its two bias, two multiplier and one shift slots with the expected epoch, and a difference fails the half's beat. A slot whose write was lost therefore keeps the other epoch and fails, whether its old value came from the previous layer, which also puts k-group 0 in buffer 0, or from the k-group two loads earlier. The same module marks every beat whose code is written, numbered by the tag's beat count and cleared as a load starts, and the load reports done only when all 9 are marked. A lost write is therefore found as the load ends, before any tile uses it, and should a done be given all the same, the epoch still fails the slot at its first use. A value whose own write is lost while its code is written keeps its old value under a new code, which fails unless each of the N/4 values of the beat has the same residue as its replacement.
+
+The walk itself is checked by ``mnt_out_walk_code``, which walks every drain job a second time from the job as it arrives on the command port. It keeps its own copies of the waiting and the active job, its own pixel index, pixel count, column and request fill, and its own first address and row address of the job, formed from the layer configuration by multipliers of its own. It steps them with the walk's start and issue. In the cycle after every issue it compares, bit by bit, what the walk presents:
+
+* the bank, buffer and pixel index of the bank read and its request-last and tile-last flags,
+* the address and length of a write request as it is pushed to the write buffer,
+* the k-group of a tile entry,
+* and, while a job waits, the walk's copy of its bank, k-group, origin and pixel count.
+
+A bank read, request or tile entry that the check does not expect, and one that it expects and does not see, fail as well. Tile-last is expected exactly when the check's pixel index reaches the job's pixel count less one, so a tile ends at the job's pixel count. A difference marks the pixel read in that cycle, or the next pixel read when none is, and a difference in the waiting job marks every pixel of that job. The mark travels with the pixel's codes through ``mnt_out_cap_code`` to ``mnt_out_beat_check``, which fails the pixel's beat. The request that holds the beat is dropped and the tile fails as an output check, so a request whose address differs is never presented. A request or tile entry pushed without the read flag that ends it, or the reverse, would shift the order in which the write buffer pairs requests with their verdicts and tile entries with tile ends. Such a difference therefore marks every later pixel read, so the retried tile fails again and the layer ends as UNCORRECTABLE, whose abort clears the mark. The check also supplies the k-group bits, the flag parity and the live parities that travel with the read, so none of them comes from a register it checks.
 
 Each requantization lane is checked by ``mnt_out_lane_check``, which runs beside ``mnt_out_lane`` with the same stage enables. The table gives the register each check reads and what it must satisfy, with r() the residue, t the biased accumulator, u the product, q the quotient and rem the low sh bits of u.
 
@@ -397,23 +413,23 @@ Each requantization lane is checked by ``mnt_out_lane_check``, which runs beside
      - Check
    * - 2
      - ``sum_s2`` (33 bits with the carry), ``mult_s2``
-     - r(sum) + carry = r(acc) + r(b), and r(mult) = r(m)
+     - r(low 32 bits of sum) + carry = r(acc) + r(b), and r(mult) = r(m)
    * - 6
      - ``prod_s6``, ``shift_s6``
-     - r(u) = r(t) · r(m), with r(t) = r(sum) − carry − sign of t and the multiplier's sign taken off r(m), and r(shift) equal to its code
+     - r(u) = r(t) · r(m), with r(t) = r(acc) + r(b) − carry − sign of t and the multiplier's sign taken off r(m), and r(shift) equal to its code
    * - 7
      - ``fine_s7``
      - equal to the low three bits of the checked shift
    * - 8
      - ``fine_s8``
-     - r(q) · 2^sh + r(rem) = r(u), with rem masked from ``prod_s6``, and the round bit equal to bit sh − 1 of u
+     - r(q) · 2^sh + r(rem) = r(u), with rem masked from ``prod_s6``, and the round bit equal to bit sh − 1 of u, or 0 when sh = 0
    * - 9
      - ``byte_s9``
      - equal to the byte decided again from the whole quotient and the round bit
 
-The wrapped value t is taken from the 33-bit sum, so its residue is derived from bits that the stage 2 check has already covered. The saturation and ReLU decision of stage 9 is made by comparisons of the 64-bit quotient in the check module, apart from the datapath's decision on the quotient's upper bits. The check also carries the pixel's lowest bit and the half beside the residues, with the lane's own stage enables, so a stage that keeps the value of the half before it or loses one is seen where the value leaves the lane.
+In the table r() of a 32-bit register is the residue of its bits read as an unsigned number, and r(acc) and r(b) are the operand codes less their tags. Their sum r(acc) + r(b) modulo m is the prediction that the check registers at stage 2 and carries on. The stage 2 check compares it with the residue of the low 32 bits of ``sum_s2`` plus its carry bit. The residue of t is formed from the same prediction, less the carry and less bit 31 of ``sum_s2``, the sign of t, and not from the sum again. The wrapped value t is therefore derived from bits that the stage 2 check has already covered. The saturation and ReLU decision of stage 9 is made by comparisons of the 64-bit quotient in the check module, apart from the datapath's decision on the quotient's upper bits. The check also carries the pixel's lowest bit and the half beside the residues, with the lane's own stage enables, so a stage that keeps the value of the half before it or loses one is seen where the value leaves the lane.
 
-``mnt_out_beat_check`` takes every half of an INT8 pixel at the lane output and every raw word in the raw word register. For an INT8 half, every lane must report no failure and hold the expected pixel bit and the half that the sideband names, and the sideband's live mask, request-last, tile-last and half flag must match the parity carried from the walk and the emission position. A high half must follow a low half. For a raw word, the residue of each of its N/4 words must match the captured code less the quarter that the emission position names, the four strobes of each lane must be equal and match the quarter's live parity, and the end and last flags must agree with the quarter and the flag parity. The expected pixel bit, and for raw beats the quarter, come from a position count kept in the check module. It advances with every beat and restarts after the last pixel of a tile, so a lost, repeated or misplaced beat fails the rest of its own tile and the next tile starts clean.
+``mnt_out_beat_check`` takes every half of an INT8 pixel at the lane output and every raw word in the raw word register. For an INT8 half, every lane must report no failure and hold the expected pixel bit and the half that the sideband names, and the sideband's live mask, request-last, tile-last and half flag must match the parity carried from the walk and the emission position. A high half must follow a low half. For a raw word, the residue of each of its N/4 words must match the captured code less the quarter that the emission position names, the four strobes of each lane must be equal and match the quarter's live parity, and the end and last flags must agree with the quarter and the flag parity. The expected pixel bit, and for raw beats the quarter, come from a position count kept in the check module. It advances with every beat and restarts after the last pixel of a tile, so a lost, repeated or misplaced beat fails the rest of its own tile and the next tile starts clean. An INT8 half also fails when the walk check marked its pixel or one of its parameters carries another epoch, and a raw word when the walk check marked its pixel. The mark and the epoch result travel beside the lane stages with the stage enables, like the sideband parity.
 
 The beat leaves one cycle after its high half or raw word, together with its code and result (``beat_code``, ``beat_bad``). The code holds the even parity of each byte with its strobe and a copy of the last flag, and it is formed from ``byte_s9`` and the raw word register, the registers the checks read. The low half waits in ``low_bytes_q`` with its byte parities and its result. The result goes with the beat to the write buffer's gate, which handles it like a failed re-check of its pixel. The extra register stage adds one cycle to a drain and leaves the measured utilization unchanged.
 
@@ -422,7 +438,9 @@ The checks have these limits.
 * Two or more wrong bits whose sum is a multiple of m are not seen, so a stuck-at fault inside the arithmetic can pass at some values and is seen at a later one.
 * An error on a multiplier operand inside the multiplier is not seen by the product check when the other operand's residue is 0, one value in m. The operand registers themselves are checked at stage 2.
 * A shift amount inside the coarse or fine shifter that is off by a multiple of K changes q by a power of 2^K, which keeps the residue when the bits it skips have residue 0. The fine amount register is compared as it is, the shifter's internal selects are not.
-* With K = 2 the tag weights 4 and 8 are 1 and 2 modulo 3, so some confusions of buffer and k-group carry equal tags. A parameter left from an earlier layer whose k-group is equal modulo 4 carries a matching tag at any K.
+* With K = 2 the tag weights 4 and 8 are 1 and 2 modulo 3, so some confusions of buffer and k-group carry equal tags. At K = 4 the tags {k-group 3, quarter 3} = 15 and {k-group 0, quarter 0} = 0 are equal modulo 15. Those two parameters lie in different buffers and in different quarters, so only a select that is wrong in buffer, half and quarter at once reads one for the other. No single upset of the select registers does that, and the epoch does not help there, because the two buffers' epochs may be equal. A parameter left from an earlier load of the same buffer carries the other epoch, whatever its tag.
+* Only the last load of a buffer is told apart from the one before it. A slot left unwritten by two loads in a row carries the expected epoch again, and an aborted load leaves such slots, but the written-beat check still fails the next load that loses a write.
+* The walk check covers the walk's registers up to the push into the write buffer. The write buffer's request queue, which holds the checked address until the request is presented and the DMA forms its request parity, and the k-group in its tile queue are not covered.
 * The code protects the beat from the lane output on. The write buffer and the DMA's write data register check it.
 
 Bank ownership
