@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals, and DR-49 from a reading of the output path.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals, DR-49 from a reading of the output path, DR-50 to DR-60 from a review of the changed manuals on the output-path checks by a reader who had only the requirements and the manuals, DR-61 and DR-62 from the fault campaign without its skip, and DR-63 from the stuck-at campaign of one requantization lane.
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +226,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The feeder's report that a tile's last pixel was presented (``act_cmd_tile_fed``) is lost, or its bank bit flips, while the sideband, the array's record and the data are sound. The tile bound of its bank is not armed, so the tile's verdict, CLEAN or CHECKER, is refused and the layer ends UNCORRECTABLE after the first failure instead of a retry.
      - minor
      - The array's tile end, which the array takes from its own record of the pass, arms a tile bound that the feeder's report has left unarmed, so a lost or misdirected report delays the start of the bound by 2N + 3 cycles and the verdict is taken as usual. Neither source arms the bound of the newer of two tiles being fed while the older one has not ended, so a report that names the newer tile's bank arms nothing. The verdict acceptance takes the order of two armed tiles from the order of their issue instead of the order in which their bounds were armed.
-     - ``upset_feed_n8``, ``upset_feed_n8_s2``, ``upset_feed_n32`` (flips of the feeder's flags, among them lost tile-last reports, end correct, retried or UNCORRECTABLE)
+     - ``upset_report_n8``, ``upset_report_n32`` (a lost or misdirected report, alone or with a failing fault in the same attempt), ``upset_feed_n8``, ``upset_feed_n8_s2``, ``upset_feed_n32``
    * - DR-44
      - A bit of the second copy of the array's pass-sequence check (its count of passes left) flips in mid-tile. The copies then disagree at the tile's last pass, and if the second copy does not realign it keeps disagreeing through the next tile and the retry of the first, so one upset fails the same tile twice.
      - minor
@@ -236,7 +236,7 @@ The architecture was reviewed before design work by readers who had only the req
      - The bank bit of a pixel flips in the array's sideband line after the head check and before the check point. The check point reports a sideband fault of the right bank, but the checksum lane, which takes its bank and pixel from the check point, adds the pixel's checksum into the other bank, which may hold a tile that is being drained, and that tile then fails its drain re-check.
      - minor
      - The checksum lane takes its bank from the pass record while the record is sound and from the travelling sideband otherwise, which is the bank to which the check point charges the fault. The flip then fails only the pixel's own tile, which gets a CHECKER verdict and is retried, and the tile in the other bank is not touched. The checksum lane's pixel index and flags still come from the check point, so a stuck pixel bit of the first accumulator lane still fails the drain re-check.
-     - not covered yet: no test flips a bank bit between the head and the check point while the other bank drains
+     - ``upset_mid_n8``, ``upset_mid_n32``, and the fault campaign's bank sites, which every campaign entry now draws
    * - DR-46
      - The drain bank select of the checksum word was kept apart from the data lanes' select only by a reset that the other lacked, and synthesis may legally merge two registers that hold the same value. A merged select would return another bank's consistent words.
      - minor
@@ -250,10 +250,80 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-48
      - A record check that fails while a clean abort is under way, a pass record whose parity holds but whose two sequence copies differ (described both as replaced by the travelling flags and as dropped), and a weight blob that ends at 2^32 had no rule or a conflicting one.
      - minor
-     - Records are not checked while a layer aborts or between layers. A record that is not sound never lets a value through, and the travelling sideband stands in only for tile ends and for the bank a fault is charged to. The weight loader's position check computes the end of a load one bit wider, so a blob that ends at 2^32 is read whole.
+     - Records are not checked while a layer aborts or between layers. A record that is not sound never lets a value through, and the travelling sideband stands in for tile ends, for the bank a fault is charged to and for the checksum lane's bank and pass-first flag. The weight loader's position check computes the end of a load one bit wider, so a blob that ends at 2^32 is read whole.
      - ``meet_bus_check_n8`` (a bank state flipped between layers)
    * - DR-49
      - A bit of a per-channel parameter in the output stage, of a requantized byte in its pipeline, of a beat in its write buffer or of the DMA's write data register flips after the drain re-check. The byte is written wrong and no check sees it, because every check of the engine is taken on the accumulators.
      - serious
-     - None yet. A parity over each buffered beat from the requantization to the W channel, and over the parameters from their load, would detect it. The README lists it as known data corruption.
-     - not covered yet: no test flips the output path after the re-check
+     - The output path is checked from the parameters to the AXI write data register. The parameters carry a residue code with a tag of their k-group, quarter and load from the read beat that loads them, every stage of every requantization lane and every RAW word is checked against residues modulo 15 carried beside the datapath, the beat's strobes and flags carry a parity from the walk, and every finished beat carries a parity of each byte with its strobe and a copy of its last flag through the write buffer to the write data register, where it is checked as the beat is taken in and while it is presented. A failure fails the tile as a checker fault with syndrome bit 6 and the tile is retried.
+     - ``upset_out_param``, ``upset_out_lane``, ``upset_out_force``, ``upset_out_buf``, ``upset_out_wreg``, ``upset_out_meet``, each at N = 8 and N = 32, and ``make faultsim-lane``
+   * - DR-50
+     - A beat's data flips in the AXI write data register while it waits for WREADY, so the slave writes a wrong byte and the tile is flagged for a retry. Before the tile's end report an error response or CTRL.ABORT starts the clean abort, which drops the tile's failure, so no retry rewrites the byte and the layer ends with a bus-error or ABORTED code and ``fault_o`` low.
+     - serious
+     - A flag set by any failure of the write data register while its beat is presented is kept for the layer, and a layer that ends through the clean abort with the flag set ends UNCORRECTABLE with ``fault_o``, whatever the first cause. The flag is not cleared by a successful retry, so the rule is conservative.
+     - ``upset_out_abort_n8``, ``upset_out_abort_n32``
+   * - DR-51
+     - The WLAST flop of the write data register, or the beat count that forms it, flips while a beat waits for WREADY. The register check flags the tile, but an interconnect that follows WLAST closes or extends the burst, so the beats of the next burst land at the wrong address with passing codes, a burst lacks its beats and the layer hangs with a write outstanding.
+     - serious
+     - WVALID, WLAST, the send count, AWVALID with its hide flag, AWLEN, the queue pointers, the split flag and every burst length of the DMA's write side are kept in three copies read through a vote and rewritten from it at every edge, so one upset neither adds, drops nor reshapes a burst or a beat. Copies of WVALID, WLAST or the send count that disagree under a presented beat fail that beat's register check.
+     - ``dma_n8``, ``dma_n32`` (scenario ``write_votes``), ``upset_out_wctl_n8``, ``upset_out_wctl_n32``
+   * - DR-52
+     - The WVALID flop sets spuriously after the last beat of a burst. The register still holds that beat, whose code matches, so the slave takes a one-beat burst for the next address and every later burst shifts by one beat. The same holds for a spurious AWVALID, which presents the stale address again with a matching parity.
+     - serious
+     - As DR-51: both valids and their payload controls are voted.
+     - as DR-51
+   * - DR-53
+     - A beat is bound to its pixel only by the pixel's lowest bit, and the output address is not checked. A flip of the output walk's pixel count by two skips two pixels with every later beat still matching its position bit, so the tile is reported written with pixels missing. A flip of the address writes a pixel at another pixel's address, and a flip of a high k-group bit writes the tile into another plane, each with passing codes.
+     - serious
+     - A second walk of every drain job from the command port compares each bank read, each write request's address and length, each tile entry and the waiting job with the walk. A difference fails the beat of the pixel read with it, or every later pixel when requests or tile entries no longer pair with their flags, so the tile is retried.
+     - ``upset_out_walk_n8``, ``upset_out_walk_n32``
+   * - DR-54
+     - Every layer puts k-group 0 in parameter buffer 0, so the previous layer's values sit there with the expected tag. One upset suppresses the write of one parameter beat of the next load, the load still reports done, and the channels of that quarter use the old values with matching codes, so every tile of the k-group is written wrong.
+     - serious
+     - Every load into a buffer toggles an epoch that is part of the tag, with the expected epoch kept apart on the lane side, and a load reports done only when each of its nine beats has been written, counted apart from the loader.
+     - ``upset_out_pload_n8``, ``upset_out_pload_n32``
+   * - DR-55
+     - A stored parameter flips after its load. Every tile of the k-group that is drained later fails its output check, and the retry reads the same stored value, so the layer ends UNCORRECTABLE after one upset.
+     - minor
+     - None. Parameters are loaded once per k-group, as weights are, and a retry does not load them again. No wrong byte is written and ``fault_o`` rises, so the cost is availability. Listed in the known issues.
+     - ``upset_out_param_n8``, ``upset_out_param_n32``
+   * - DR-56
+     - The lane check table used r(sum) for two different values, the residue of the low 32 bits and of the 33-bit sum, so a model built from it rejects fault-free data when the bias add carries.
+     - minor
+     - The architecture manual defines the prediction r(acc) + r(b), compares it at stage 2 with the residue of the low 32 bits plus the carry, and forms r(t) from the prediction less the carry and the sign of t.
+     - ``make faultsim-lane`` (the fault-free netlist equals the independent model on every value)
+   * - DR-57
+     - The write data register check compared WLAST with the code's copy of last in every part of a request, so read literally every request split at 4 KiB fails.
+     - minor
+     - The copy of last is compared with WLAST only in the final part of a split, and with 0 in the first part, in the take-in check and the register check. The RTL already did this; the manual now says so.
+     - ``top_util_3x3s2_n32`` and the other layers whose writes split at 4 KiB
+   * - DR-58
+     - A failure of the write data register in a cycle in which the DMA also takes a new beat could be charged to the new beat's tile.
+     - minor
+     - The register failure is formed from registers only and charged to the slot of the beat held in the register, taken in an earlier cycle. The RTL already did this; the manual now says so.
+     - ``upset_out_wreg_n8``, ``upset_out_wreg_n32``
+   * - DR-59
+     - The round bit was stated as bit sh − 1 of u, which does not exist when sh = 0.
+     - minor
+     - The manual states that the round bit is 0 when sh = 0, as the datapath and the check form it.
+     - ``top_model``, ``make faultsim-lane``
+   * - DR-60
+     - The error log's list of what appends an entry, and the row on a verdict taken in the cycle of a drain fault, named the drain re-check but not the output checks.
+     - minor
+     - The interface specification names failed output checks in both places.
+     - ``upset_out_meet_n8``, ``upset_out_meet_n32``
+   * - DR-61
+     - A tile-last flag is raised in the array's sideband line before the head, on the last pixel of a pass that is not its tile's last. The head compared only pass-first and bank with the record, so every data lane took its row-sum snapshot early, and when the pass directly follows the other bank's last pass, that tile's snapshot is overwritten and it gets UNCORR as well.
+     - minor
+     - The head also compares the tile-first and tile-last flags with the sound record and drops and reports a pixel whose flags differ, so the upset fails only its own tile.
+     - the fault campaign's sideband sites, which every campaign entry now draws
+   * - DR-62
+     - The pass-first flag of pixel 0 is lost in the sideband line between the head and the check point on a pass that directly follows the other bank's last pass. The checksum lane marks a tile's end by the next pass start, so it sees no end of the previous tile, which fails with a CHECKER verdict as well.
+     - minor
+     - The checksum lane takes its pass-first flag from the check point's line while the line and the pixel's record are sound, as for its bank.
+     - ``fault_campaign_n8_s13``, ``fault_campaign_n32_s2``
+   * - DR-63
+     - A stuck select or sign fill in a requantization lane's shifter sets or clears a run of 4, 8, 16 or 32 bits of the quotient, an error of (2^j − 1) · 2^i that every modulus 2^K − 1 with K dividing j divides, so the residue check never flags it (12 faults of one lane at K = 4).
+     - serious
+     - The lane check also compares bits 63 − sh to 63 of the quotient with the sign of the product, from a mask decoded in the check. No shifter fault is left that is never flagged. At K = 4 and 8 no fault of the lane is left that is never flagged, and at K = 2 three faults of the multiplier are.
+     - ``make faultsim-lane``
