@@ -463,7 +463,7 @@ The output path after the drain re-check is checked as well. The bias, multiplie
    * - the AXI write data register, while WVALID is high and the beat waits for WREADY
      - the beat is already on the bus and some of its bytes may be written. The tile fails all the same, and the retry writes it again. When the layer ends through the clean abort before that, for any cause, it ends UNCORRECTABLE with ``fault_o``, so no byte is written silently
 
-A tile whose output check fails is written by its retry in full. Every byte of the first attempt that reached memory is written again by the retry.
+A tile whose output check fails is written by its retry in full. A parameter load that loses the write of one of its beats never completes, so no tile of its k-group is drained, and the layer ends UNCORRECTABLE through the stall bound with a TIMEOUT entry. A stored parameter that is corrupted after its load fails every tile of its k-group drained later, the retry included, because a retry does not load the parameters again, and the layer ends UNCORRECTABLE. Every byte of the first attempt that reached memory is written again by the retry.
 
 Error log
 ~~~~~~~~~
