@@ -1,0 +1,194 @@
+    // Single upsets of the write side's control, one planned upset per layer, with the output
+    // watch and the end checks of the output upset tests.
+    localparam int WCTL_FIELDS = 7;
+
+    int wctl_made[WCTL_FIELDS][2];
+    int wctl_outcome[WCTL_FIELDS][2][3];
+
+    function string wctl_name(int field);
+      case (field)
+        0: return "WVALID";
+        1: return "WLAST";
+        2: return "send count";
+        3: return "AWVALID";
+        4: return "AW length";
+        5: return "send pointer";
+        default: return "length of the burst sent";
+      endcase
+    endfunction
+
+    // the output tile of the beat that the write data channel presents now, or -1
+    function int wside_presented_tile(mnt_layer l);
+      mnt_axi_burst b;
+      bit [31:0] a;
+      if (axi_vif.wvalid !== 1'b1) return -1;
+      b = axi.w_target();
+      if (b == null) return -1;
+      a = b.addr + b.beats * n;
+      if (!l.model.beat_tile.exists(a)) return -1;
+      return l.model.beat_tile[a];
+    endfunction
+
+    // the log entries that the model's records call for, in order
+    function void wside_expect(mnt_fault_model m, ref bit [127:0] expect_log[$], output bit [3:0] want);
+      bit [31:0] entry[4];
+      mnt_fault_record rec;
+      want = CODE_OK;
+      foreach (m.history[i]) begin
+        rec = m.history[i];
+        if (rec.v.kind != VRD_CLEAN || rec.attempt > 0 || rec.drain) begin
+          m.log_entry(rec.v, rec.tile / m.tiles, rec.tile % m.tiles, rec.attempt > 0, entry);
+          expect_log.push_back({entry[3], entry[2], entry[1], entry[0]});
+        end
+        if (rec.attempt > 0 && (rec.drain || rec.v.kind inside {VRD_UNCORR, VRD_CHECKER}))
+          want = CODE_UNCORRECTABLE;
+      end
+    endfunction
+
+    // beats of a failed tile that its retry did not write again
+    function int wside_unwritten(mnt_layer l, int tile);
+      int count;
+      count = 0;
+      foreach (l.model.beat_tile[a])
+        if (l.model.beat_tile[a] == tile && l.model.beat_strb[a] != 0 &&
+            (!sb.beat_last.exists(a) || sb.beat_last[a] <= l.vrd_time[tile]))
+          count++;
+      return count;
+    endfunction
+
+    function void wside_clear();
+      sb.zero_beats.delete();
+      sb.mark_armed = 0;
+      sb.mark_loose = 0;
+      sb.mark_beat = null;
+      sb.mark_wrong = 0;
+      sb.mark_stray.delete();
+    endfunction
+
+    // One copy of a voted register is flipped. With presented set, WVALID, WLAST or the send count
+    // is flipped while a beat of the output is on the write data channel, and only that beat's
+    // tile may fail, once. Otherwise the flip is made while WVALID is low, or for the other
+    // registers while the channel they control is valid, and nothing may be reported.
+    task wctl_one(int field, bit presented);
+      mnt_layer l;
+      mnt_fault_model m;
+      bit [127:0] expect_log[$];
+      bit [31:0] v;
+      bit [3:0] code, want;
+      bit ok;
+      int tile, count, copy, bit_index, beat_tile, prior, errors_before, outcome, wait_pixel;
+      longint flip_cycle;
+      string what;
+      process helper;
+      l = out_layer(fault_rng.percent(50), 1);
+      m = fault_model(l);
+      tile = out_pick_tile(m);
+      count = m.tile_count(tile % m.tiles);
+      wait_pixel = fault_rng.range(4, count / 2);
+      copy = fault_rng.below(3);
+      bit_index = field inside {0, 1, 3} ? 0 : fault_rng.below(4);
+      what = $sformatf("%s copy %0d bit %0d%s", wctl_name(field), copy, bit_index,
+                       presented ? " under a presented beat" : "");
+      wside_clear();
+      axi.timing = new();
+      axi.timing.awready_pct = 40;
+      axi.timing.wready_pct = 30;
+      ok = 0;
+      beat_tile = -1;
+      flip_cycle = -1;
+      prior = fault_inj.retry_jobs;
+      errors_before = mnt_report::failed;
+      // a disagreeing copy breaks the fault-free properties of the DMA's bound checker
+      tb.inject.wbuf_checks(0);
+      fault_push(l);
+      fork
+        begin
+          helper = process::self();
+          while (out_watch.cur != l) @(out_watch.sampled);
+          out_wait_read(tile, 0, wait_pixel);
+          for (int tries = 0; tries < 20000 && !ok; tries++) begin
+            if (tries > 0) @(out_watch.sampled);
+            case (field)
+              0, 1, 2:
+              if (presented ? wside_presented_tile(l) < 0 : axi_vif.wvalid !== 1'b0) continue;
+              3, 4: if (axi_vif.awvalid !== 1'b1) continue;
+              default: if (axi_vif.wvalid !== 1'b1) continue;
+            endcase
+            beat_tile = presented ? wside_presented_tile(l) : -1;
+            tb.inject.dma_wctl_flip(field, copy, bit_index, ok);
+            if (!ok && bit_index > 0) begin
+              bit_index = 0;
+              what = $sformatf("%s copy %0d bit 0%s", wctl_name(field), copy,
+                               presented ? " under a presented beat" : "");
+              tb.inject.dma_wctl_flip(field, copy, bit_index, ok);
+            end
+            if (!ok) break;
+          end
+          if (ok) begin
+            flip_cycle = out_watch.cycle;
+            mnt_report::note($sformatf("write control upset: %s, beat of tile %0d", what,
+                                       beat_tile));
+          end
+        end
+      join_none
+      wait_end_record(l, code);
+      if (helper != null) helper.kill();
+      helper = null;
+      tb.inject.wbuf_checks(1);
+      axi.timing = new();
+      if (hung) begin
+        fault_settle();
+        wctl_outcome[field][presented][2]++;
+        return;
+      end
+      mnt_report::check(ok, $sformatf("%s: the planned %s upset was never made", l.name, what));
+      if (ok) wctl_made[field][presented]++;
+
+      if (ok && presented) m.out_fault(beat_tile, 0, 0, 32'h1 << OUT_SYNDROME_BIT);
+      wside_expect(m, expect_log, want);
+      mnt_report::check(code == want, $sformatf("%s: %s ended %s, expected %s", l.name, what,
+                                                code_name(code), code_name(want)));
+      mnt_report::check(fault_inj.retry_jobs - prior == (ok && presented ? 1 : 0), $sformatf(
+                        "%s: %0d retry jobs after the %s upset", l.name,
+                        fault_inj.retry_jobs - prior, what));
+      mnt_report::check(sb.zero_beats.size() == 0, $sformatf(
+                        "%s: %0d beats with WSTRB all low after the %s upset", l.name,
+                        sb.zero_beats.size(), what));
+      rd(REG_CNT_CORRECTED, v);
+      mnt_report::check(v == fault_corrected, $sformatf("%s: CNT_CORRECTED went from %0d to %0d",
+                                                        l.name, fault_corrected, v));
+      record_check(l, code, expect_log, -1, prior);
+      if (code == CODE_OK && ok && presented)
+        mnt_report::check(wside_unwritten(l, beat_tile) == 0, $sformatf(
+                          "%s: %0d beats of tile %0d not written by its retry", l.name,
+                          wside_unwritten(l, beat_tile), beat_tile));
+      outcome = mnt_report::failed != errors_before ? 2 : code == CODE_OK ? 0 : 1;
+      wctl_outcome[field][presented][outcome]++;
+      if (code != CODE_OK) hang_next();
+    endtask
+
+    task test_upset_wside(string name);
+      int layers;
+      out_start();
+      set_irq_enable(4'hf);
+      layers = n == 8 ? 2 : 1;
+      void'($value$plusargs("UPSET_LAYERS=%d", layers));
+      case (name)
+        "upset_out_wctl": begin
+          for (int f = 0; f < WCTL_FIELDS; f++)
+            for (int i = 0; i < layers; i++) begin
+              wctl_one(f, f <= 2);
+              if (f <= 2) wctl_one(f, 0);
+            end
+          mnt_report::note(
+              "write control upsets: register, made under a beat, made otherwise, ended OK, wrong");
+          for (int f = 0; f < WCTL_FIELDS; f++)
+            mnt_report::note($sformatf("  %-26s %4d %4d %4d %4d", wctl_name(f), wctl_made[f][1],
+                                       wctl_made[f][0],
+                                       wctl_outcome[f][1][0] + wctl_outcome[f][0][0],
+                                       wctl_outcome[f][1][2] + wctl_outcome[f][0][2]));
+        end
+        default: mnt_report::error($sformatf("unknown write side upset test %s", name));
+      endcase
+      end_checks();
+    endtask
