@@ -1,9 +1,12 @@
     // Single upsets of the write side's control, one planned upset per layer, with the output
     // watch and the end checks of the output upset tests.
     localparam int WCTL_FIELDS = 7;
+    localparam int WALK_PARTS = 7;
 
     int wctl_made[WCTL_FIELDS][2];
     int wctl_outcome[WCTL_FIELDS][2][3];
+    int walk_made[WALK_PARTS];
+    int walk_outcome[WALK_PARTS][4];
 
     function string wctl_name(int field);
       case (field)
@@ -15,6 +18,43 @@
         5: return "send pointer";
         default: return "length of the burst sent";
       endcase
+    endfunction
+
+    // the register of the output walk, its field and its first bit within the field
+    function string walk_name(int part);
+      case (part)
+        0: return "pixel index";
+        1: return "pixels left";
+        2: return "address";
+        3: return "next row address";
+        4: return "open address";
+        5: return "k-group";
+        default: return "k-group of the waiting job";
+      endcase
+    endfunction
+
+    function int walk_field(int part);
+      return part < 2 ? 0 : part < 5 ? 1 : 2;
+    endfunction
+
+    function int walk_width(int part);
+      case (part)
+        0: return $bits(tb.dut.u_out.u_walk.act_pixel_q);
+        1: return $bits(tb.dut.u_out.u_walk.act_left_q);
+        2: return $bits(tb.dut.u_out.u_walk.act_addr_q);
+        3: return $bits(tb.dut.u_out.u_walk.act_row_next_q);
+        4: return $bits(tb.dut.u_out.u_walk.open_addr_q);
+        5: return $bits(tb.dut.u_out.u_walk.act_kgroup_q);
+        default: return $bits(tb.dut.u_out.u_walk.next_kgroup_q);
+      endcase
+    endfunction
+
+    function int walk_offset(int part);
+      int first, offset;
+      first = part < 2 ? 0 : part < 5 ? 2 : 5;
+      offset = 0;
+      for (int i = first; i < part; i++) offset += walk_width(i);
+      return offset;
     endfunction
 
     // the output tile of the beat that the write data channel presents now, or -1
@@ -167,6 +207,141 @@
       if (code != CODE_OK) hang_next();
     endtask
 
+    // One bit of one register of the output walk, in mid-drain of the chosen tile or, for the
+    // waiting job's k-group, while a drain job waits. Every entry must be a failed output check
+    // of the walked job's tile or of a tile drained after it, the first one of the walked tile's
+    // own attempt. A register whose flip shows in every later read must give an entry.
+    task walk_one(int part, bit raw);
+      mnt_layer l;
+      mnt_fault_model m;
+      bit [127:0] expect_log[$];
+      bit [127:0] e;
+      logic [127:0] old, now;
+      bit [31:0] v;
+      bit [3:0] code, want;
+      bit ok, waiting, must_fail;
+      int tile, count, bit_index, job_tile, flip_read, drains_at, prior, errors_before;
+      int outcome, entry_tile, entry_attempt, entry_pixel, first_tile, first_pixel, last;
+      string what;
+      process helper;
+      l = out_layer(raw);
+      m = fault_model(l);
+      tile = out_pick_tile(m);
+      count = m.tile_count(tile % m.tiles);
+      waiting = part == 6;
+      must_fail = part inside {0, 1, 6};
+      bit_index = walk_offset(part) + fault_rng.below(walk_width(part));
+      // a pixel index or count bit above the tile's size is still compared, but the low bits
+      // are the ones a drain walks through
+      if (part <= 1 && walk_width(part) > 4) bit_index = walk_offset(part) + fault_rng.below(
+          walk_width(part) - 1);
+      what = $sformatf("walk %s bit %0d", walk_name(part), bit_index - walk_offset(part));
+      wside_clear();
+      axi.timing = new();
+      ok = 0;
+      job_tile = -1;
+      flip_read = -1;
+      drains_at = 0;
+      prior = fault_inj.retry_jobs;
+      errors_before = mnt_report::failed;
+      tb.inject.out_checks(0);
+      fault_push(l);
+      fork
+        begin
+          helper = process::self();
+          while (out_watch.cur != l) @(out_watch.sampled);
+          // a job waits only while another one is walked, which the last tile never is
+          if (waiting) while (out_watch.drain_tile_q.size() == 0) @(out_watch.sampled);
+          else out_wait_read(tile, 0, fault_rng.range(4, count - 16));
+          tb.inject.out_walk_flip(walk_field(part), bit_index, old, now, ok);
+          if (ok) begin
+            @(out_watch.sampled);
+            drains_at = out_watch.drain_tile_q.size();
+            job_tile = waiting ? out_watch.drain_tile_q[drains_at-1] : out_watch.read_tile;
+            flip_read = waiting ? 0 : out_watch.read_pixel;
+            if (waiting) drains_at--;
+            mnt_report::note($sformatf("walk upset: %s, %h -> %h, job of tile %0d, pixel %0d read",
+                                       what, old, now, job_tile, flip_read));
+          end
+        end
+      join_none
+      wait_end_record(l, code);
+      if (helper != null) helper.kill();
+      helper = null;
+      tb.inject.out_checks(1);
+      if (hung) begin
+        fault_settle();
+        walk_outcome[part][3]++;
+        return;
+      end
+      mnt_report::check(ok, $sformatf("%s: the planned %s upset was never made", l.name, what));
+      if (ok) walk_made[part]++;
+
+      // entries, checked against what the walk can have marked, then taken into the model
+      first_tile = -1;
+      first_pixel = -1;
+      foreach (fault_log[i]) begin
+        e = fault_log[i];
+        entry_tile = int'(e[32+:prm::LAYER_TILE_W]);
+        entry_attempt = int'(e[32+LOG_RETRY_BIT]);
+        entry_pixel = int'(e[64+:prm::LAYER_PIX_W]) % l.model.tile_pix;
+        if (!ok || e[32+LOG_KIND_LSB+:VRD_W] != VRD_CHECKER || e[96+:32] != 32'h1 << OUT_SYNDROME_BIT)
+          continue;
+        if (first_tile < 0) begin
+          first_tile = entry_tile;
+          first_pixel = entry_pixel;
+          mnt_report::check(entry_tile == job_tile && entry_attempt == 0, $sformatf(
+                            "%s: the first entry after the %s upset is %s, the walked job was tile %0d",
+                            l.name, what, entry_text(e), job_tile));
+          // a flipped pixel index makes the walk read from the flipped index on
+          mnt_report::check(waiting ? entry_pixel == 0 : entry_pixel >= flip_read - 1 ||
+                            (part == 0 && entry_pixel == int'(now)), $sformatf(
+                            "%s: %s upset logged pixel %0d, pixel %0d had been read", l.name,
+                            what, entry_pixel, flip_read));
+        end else begin
+          mnt_report::check(entry_tile == job_tile || out_watch.drain_tile_q.size() > drains_at,
+                            $sformatf("%s: entry %s after the %s upset, no later drain", l.name,
+                                      entry_text(e), what));
+        end
+        m.out_fault(entry_tile, entry_attempt, entry_pixel, 32'h1 << OUT_SYNDROME_BIT);
+      end
+      if (ok && must_fail)
+        mnt_report::check(first_tile >= 0, $sformatf(
+                          "%s: the %s upset failed no output check", l.name, what));
+
+      // no beat of the failed pixel or a later one reached the bus in the failed attempt, and
+      // after a pixel index upset none read after the flip
+      if (first_tile >= 0 && part == 0) first_pixel = flip_read + 1;
+      if (first_tile >= 0) begin
+        last = -1;
+        foreach (out_watch.w_tile[i])
+          if (out_watch.w_tile[i] == first_tile && out_watch.w_attempt[i] == 0 &&
+              !out_watch.w_zero[i] && out_watch.w_pixel[i] > last)
+            last = out_watch.w_pixel[i];
+        mnt_report::check(last < first_pixel || (raw && last == first_pixel), $sformatf(
+                          "%s: pixel %0d of tile %0d reached the bus after pixel %0d failed",
+                          l.name, last, first_tile, first_pixel));
+      end
+
+      wside_expect(m, expect_log, want);
+      mnt_report::check(code == want, $sformatf("%s: %s ended %s, expected %s", l.name, what,
+                                                code_name(code), code_name(want)));
+      mnt_report::check(sb.zero_beats.size() == 0, $sformatf(
+                        "%s: %0d beats with WSTRB all low after the %s upset", l.name,
+                        sb.zero_beats.size(), what));
+      rd(REG_CNT_CORRECTED, v);
+      mnt_report::check(v == fault_corrected, $sformatf("%s: CNT_CORRECTED went from %0d to %0d",
+                                                        l.name, fault_corrected, v));
+      record_check(l, code, expect_log, -1, prior);
+      if (code == CODE_OK && first_tile >= 0)
+        mnt_report::check(wside_unwritten(l, first_tile) == 0, $sformatf(
+                          "%s: %0d beats of tile %0d not written by its retry", l.name,
+                          wside_unwritten(l, first_tile), first_tile));
+      outcome = mnt_report::failed != errors_before ? 3 : first_tile < 0 ? 0 : code == CODE_OK ? 1 : 2;
+      walk_outcome[part][outcome]++;
+      if (code != CODE_OK) hang_next();
+    endtask
+
     task test_upset_wside(string name);
       int layers;
       out_start();
@@ -187,6 +362,16 @@
                                        wctl_made[f][0],
                                        wctl_outcome[f][1][0] + wctl_outcome[f][0][0],
                                        wctl_outcome[f][1][2] + wctl_outcome[f][0][2]));
+        end
+        "upset_out_walk": begin
+          for (int p = 0; p < WALK_PARTS; p++)
+            for (int i = 0; i < layers; i++) walk_one(p, i == 1);
+          mnt_report::note(
+              "walk upsets: register, made, no effect, retried and correct, UNCORRECTABLE, wrong");
+          for (int p = 0; p < WALK_PARTS; p++)
+            mnt_report::note($sformatf("  %-26s %4d %4d %4d %4d %4d", walk_name(p), walk_made[p],
+                                       walk_outcome[p][0], walk_outcome[p][1], walk_outcome[p][2],
+                                       walk_outcome[p][3]));
         end
         default: mnt_report::error($sformatf("unknown write side upset test %s", name));
       endcase
