@@ -7,6 +7,8 @@
     int wctl_outcome[WCTL_FIELDS][2][3];
     int walk_made[WALK_PARTS];
     int walk_outcome[WALK_PARTS][4];
+    int pload_made;
+    int pload_outcome[3];
 
     function string wctl_name(int field);
       case (field)
@@ -342,6 +344,131 @@
       if (code != CODE_OK) hang_next();
     endtask
 
+    // The write of one beat of a parameter load is lost. The load never reports done, or its
+    // stale slot fails every tile of the k-group that uses it, so the layer must end UNCORRECTABLE
+    // with no byte of that k-group written. The loads are counted from the layer's start, in
+    // k-group order.
+    task pload_one();
+      mnt_layer l;
+      mnt_fault_model m;
+      bit [127:0] expect_log[$];
+      bit [127:0] e;
+      bit [3:0] code, want;
+      longint call_cycle;
+      longint accepts[$];
+      int beat, group, target, prior, errors_before, outcome, bytes, entry_tile, kind;
+      int missing, timeouts;
+      process helper, counter;
+      l = out_layer(0);
+      m = fault_model(l);
+      beat = fault_rng.below(9);
+      target = fault_rng.below(m.kg);
+      group = -1;
+      call_cycle = -1;
+      wside_clear();
+      axi.timing = new();
+      prior = fault_inj.retry_jobs;
+      errors_before = mnt_report::failed;
+      tb.inject.out_checks(0);
+      fault_push(l);
+      fork
+        begin
+          counter = process::self();
+          while (out_watch.cur != l) @(out_watch.sampled);
+          forever begin
+            if (tb.dut.u_out.u_param.accept === 1'b1) accepts.push_back(out_watch.cycle);
+            @(out_watch.sampled);
+          end
+        end
+        begin
+          helper = process::self();
+          while (out_watch.cur != l) @(out_watch.sampled);
+          if (target > 0)
+            while (!out_watch.param_beats.exists(target - 1) ||
+                   out_watch.param_beats[target-1] < 9)
+              @(out_watch.sampled);
+          call_cycle = out_watch.cycle;
+          tb.inject.out_param_write_drop(beat);
+        end
+      join_none
+      wait_end_record(l, code);
+      if (helper != null) helper.kill();
+      if (counter != null) counter.kill();
+      helper = null;
+      counter = null;
+      tb.inject.out_checks(1);
+      if (hung) begin
+        fault_settle();
+        pload_outcome[2]++;
+        return;
+      end
+      // the drop hits the first load accepted at a later negative edge than the call
+      foreach (accepts[i]) if (group < 0 && call_cycle >= 0 && accepts[i] > call_cycle) group = i;
+      mnt_report::note($sformatf("%s: write of parameter beat %0d dropped in the load of k-group %0d",
+                                 l.name, beat, group));
+      mnt_report::check(group >= 0 && group < m.kg, $sformatf(
+                        "%s: no parameter load started after the planned drop of beat %0d",
+                        l.name, beat));
+      if (group >= 0) pload_made++;
+
+      // every failed output check is of a tile of that k-group, and a TIMEOUT may end the list
+      timeouts = 0;
+      foreach (fault_log[i]) begin
+        e = fault_log[i];
+        kind = int'(e[32+LOG_KIND_LSB+:VRD_W]);
+        entry_tile = int'(e[32+:prm::LAYER_TILE_W]);
+        if (kind == VRD_TIMEOUT && i == fault_log.size() - 1) begin
+          timeouts++;
+          continue;
+        end
+        if (kind != VRD_CHECKER || e[96+:32] != 32'h1 << OUT_SYNDROME_BIT ||
+            entry_tile / m.tiles != group) begin
+          mnt_report::error($sformatf("%s: entry %s after the lost parameter write of k-group %0d",
+                                      l.name, entry_text(e), group));
+          continue;
+        end
+        m.out_fault(entry_tile, int'(e[32+LOG_RETRY_BIT]), 0, 32'h1 << OUT_SYNDROME_BIT);
+      end
+      wside_expect(m, expect_log, want);
+      if (timeouts > 0) begin
+        e = fault_log[fault_log.size()-1];
+        mnt_report::check(e[96+:32] == 32'h1 << TMO_SRC_STALL, $sformatf(
+                          "%s: TIMEOUT entry %s, the stall bound expected", l.name, entry_text(e)));
+        expect_log.push_back(e);
+        want = CODE_UNCORRECTABLE;
+      end
+      mnt_report::check(code == CODE_UNCORRECTABLE && want == CODE_UNCORRECTABLE, $sformatf(
+                        "%s: ended %s after the lost write of parameter beat %0d of k-group %0d",
+                        l.name, code_name(code), beat, group));
+      if (code == CODE_UNCORRECTABLE) record_check(l, code, expect_log, -1, prior);
+      else begin
+        l.ended = 1;
+        sb.check_image(l, 0);
+      end
+
+      // nothing of the k-group is written, and before a stall every earlier k-group is complete
+      bytes = 0;
+      missing = 0;
+      for (int t = 0; t < m.tiles && group >= 0; t++) begin
+        bytes += fault_tile_bytes(l, m.tile_index(group, t), 0);
+        if (timeouts > 0)
+          for (int g = 0; g < group; g++)
+            foreach (l.model.beat_tile[a])
+              if (l.model.beat_tile[a] == m.tile_index(g, t) && l.model.beat_strb[a] != 0 &&
+                  !sb.beat_last.exists(a))
+                missing++;
+      end
+      mnt_report::check(bytes == 0, $sformatf(
+                        "%s: %0d bytes of k-group %0d written with a lost parameter write",
+                        l.name, bytes, group));
+      mnt_report::check(missing == 0, $sformatf(
+                        "%s: %0d beats of the k-groups before %0d unwritten at the stall",
+                        l.name, missing, group));
+      outcome = mnt_report::failed != errors_before ? 2 : timeouts > 0 ? 0 : 1;
+      pload_outcome[outcome]++;
+      hang_next();
+    endtask
+
     task test_upset_wside(string name);
       int layers;
       out_start();
@@ -372,6 +499,12 @@
             mnt_report::note($sformatf("  %-26s %4d %4d %4d %4d %4d", walk_name(p), walk_made[p],
                                        walk_outcome[p][0], walk_outcome[p][1], walk_outcome[p][2],
                                        walk_outcome[p][3]));
+        end
+        "upset_out_pload": begin
+          for (int i = 0; i < 2 * layers; i++) pload_one();
+          mnt_report::note($sformatf(
+                           "lost parameter writes: made %0d, stall bound %0d, failed tiles %0d, wrong %0d",
+                           pload_made, pload_outcome[0], pload_outcome[1], pload_outcome[2]));
         end
         default: mnt_report::error($sformatf("unknown write side upset test %s", name));
       endcase
