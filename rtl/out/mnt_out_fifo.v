@@ -21,63 +21,62 @@ module mnt_out_fifo #(
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam integer HEAD_W = 2;
 
-  // memory pointers
-  reg [PTR_W-1:0] wr_ptr_q;
-  reg [PTR_W-1:0] rd_ptr_q;
-  reg rd_pend_q;
+  localparam integer CTL_W = 2 * PTR_W + 1 + HEAD_W + CNT_W;
 
-  // two head registers in front of the memory read latency
-  reg [HEAD_W-1:0] head_cnt_q;
+  // Pointers and counts are kept in three copies and read through their vote (mnt_dma_vote). A
+  // single flip there would hand out a stale entry again or skip one, with nothing to catch it.
+  wire [PTR_W-1:0] wr_ptr;
+  wire [PTR_W-1:0] rd_ptr;
+  wire rd_pend;
+  wire [HEAD_W-1:0] head_cnt;
+  wire [CNT_W-1:0] count;
+
   reg [WIDTH-1:0] head0_q;
   reg [WIDTH-1:0] head1_q;
-  reg [CNT_W-1:0] count_q;
 
   wire [WIDTH-1:0] ram_rdata;
 
-  wire pop = pop_i && (head_cnt_q != {HEAD_W{1'b0}});
+  wire pop = pop_i && (head_cnt != {HEAD_W{1'b0}});
   wire push = push_i && !flush_i;
-  wire [PTR_W-1:0] ram_used = wr_ptr_q - rd_ptr_q;
+  wire [PTR_W-1:0] ram_used = wr_ptr - rd_ptr;
 
   // room for the word a read started now returns next cycle
-  wire [HEAD_W-1:0] head_after = head_cnt_q + {{(HEAD_W - 1) {1'b0}}, rd_pend_q} -
+  wire [HEAD_W-1:0] head_after = head_cnt + {{(HEAD_W - 1) {1'b0}}, rd_pend} -
       {{(HEAD_W - 1) {1'b0}}, pop};
   wire rd_go = (ram_used != {PTR_W{1'b0}}) && (head_after < 2'd2) && !flush_i;
-  wire [HEAD_W-1:0] arrive_idx = head_cnt_q - {{(HEAD_W - 1) {1'b0}}, pop};
+  wire [HEAD_W-1:0] arrive_idx = head_cnt - {{(HEAD_W - 1) {1'b0}}, pop};
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= {PTR_W{1'b0}};
-      rd_ptr_q <= {PTR_W{1'b0}};
-      rd_pend_q <= 1'b0;
-      head_cnt_q <= {HEAD_W{1'b0}};
-      count_q <= {CNT_W{1'b0}};
-    end else if (flush_i) begin
-      wr_ptr_q <= {PTR_W{1'b0}};
-      rd_ptr_q <= {PTR_W{1'b0}};
-      rd_pend_q <= 1'b0;
-      head_cnt_q <= {HEAD_W{1'b0}};
-      count_q <= {CNT_W{1'b0}};
-    end else begin
-      if (push) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
-      if (rd_go) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      rd_pend_q <= rd_go;
-      head_cnt_q <= head_after;
-      count_q <= count_q + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
-    end
-  end
+  // next state of the voted registers
+  wire [PTR_W-1:0] wr_ptr_next = wr_ptr + {{(PTR_W - 1) {1'b0}}, push};
+  wire [PTR_W-1:0] rd_ptr_next = rd_ptr + {{(PTR_W - 1) {1'b0}}, rd_go};
+  wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} -
+      {{(CNT_W - 1) {1'b0}}, pop};
+  wire [CTL_W-1:0] ctl_next = flush_i ? {CTL_W{1'b0}} :
+      {count_next, head_after, rd_go, rd_ptr_next, wr_ptr_next};
+
+  // an outvoted copy is rewritten at the next edge and changes nothing at the ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ctl_differ;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mnt_dma_vote #(
+      .WIDTH(CTL_W)
+  ) u_ctl (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (ctl_next),
+      .q_o     ({count, head_cnt, rd_pend, rd_ptr, wr_ptr}),
+      .differ_o(ctl_differ)
+  );
 
   // head registers shift on a pop, the arriving word fills the first free one
   always @(posedge clk_i) begin
-    if (rd_pend_q && (arrive_idx == {HEAD_W{1'b0}})) begin
+    if (rd_pend && (arrive_idx == {HEAD_W{1'b0}})) begin
       head0_q <= ram_rdata;
     end else if (pop) begin
       head0_q <= head1_q;
     end
-    if (rd_pend_q && (arrive_idx == 2'd1)) begin
+    if (rd_pend && (arrive_idx == 2'd1)) begin
       head1_q <= ram_rdata;
     end
   end
@@ -89,15 +88,15 @@ module mnt_out_fifo #(
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (push),
-      .waddr_i(wr_ptr_q[IDX_W-1:0]),
+      .waddr_i(wr_ptr[IDX_W-1:0]),
       .wdata_i(push_data_i),
       .re_i   (rd_go),
-      .raddr_i(rd_ptr_q[IDX_W-1:0]),
+      .raddr_i(rd_ptr[IDX_W-1:0]),
       .rdata_o(ram_rdata)
   );
 
-  assign pop_valid_o = (head_cnt_q != {HEAD_W{1'b0}});
+  assign pop_valid_o = (head_cnt != {HEAD_W{1'b0}});
   assign pop_data_o = head0_q;
-  assign count_o = count_q;
+  assign count_o = count;
 
 endmodule
