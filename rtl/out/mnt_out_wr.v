@@ -85,6 +85,7 @@ module mnt_out_wr #(
   localparam integer END_FAILED = END_PIXEL + PIX_W;
   localparam integer END_SRC = END_FAILED + 1;
   localparam integer END_ENTRY_W = END_SRC + SRC_W;
+  localparam integer TAG_W = 8;
 
   // request queue head
   wire req_head_valid;
@@ -125,15 +126,19 @@ module mnt_out_wr #(
   reg [SRC_W-1:0] fail_src_q;
   reg [BEAT_CNT_W-1:0] req_beats_q;
 
-  // presented request
-  reg wr_valid_q;
+  // Presented request. The valid and the beats owed to taken requests or left by dropped ones
+  // are kept in three copies and read through their vote, because one flip there would present a
+  // stale request again or hand out beats for the wrong burst with passing codes.
+  wire wr_valid;
   reg [ADDR_W-1:0] wr_addr_q;
   reg [LEN_W-1:0] wr_len_q;
-
-  // beats owed to requests the DMA has taken, and beats of dropped requests
-  reg [BEAT_CNT_W-1:0] owed_q;
-  reg [BEAT_CNT_W-1:0] discard_q;
+  wire [BEAT_CNT_W-1:0] owed;
+  wire [BEAT_CNT_W-1:0] discard;
   reg [PIX_CNT_W-1:0] tile_reqs_q;
+
+  // sequence tags of the beats pushed into and popped from the buffer
+  reg [TAG_W-1:0] push_tag_q;
+  reg [TAG_W-1:0] pop_tag_q;
 
   reg [DONE_W-1:0] done_cnt_q;
   reg written_q;
@@ -190,30 +195,50 @@ module mnt_out_wr #(
   // the head request goes to the DMA once its beats are all buffered, or is dropped with them
   wire head_ready = req_head_valid && vrd_head_valid && !cmd_abort_i;
   wire drop = head_ready && vrd_head_drop;
-  wire present = head_ready && !vrd_head_drop && (discard_q == {BEAT_CNT_W{1'b0}}) &&
-      (!wr_valid_q || dma_out_wr_ready_i);
+  wire present = head_ready && !vrd_head_drop && (discard == {BEAT_CNT_W{1'b0}}) &&
+      (!wr_valid || dma_out_wr_ready_i);
   wire req_pop = present || drop;
   wire end_push = req_pop && vrd_head_tile_last;
   wire [PIX_CNT_W-1:0] tile_reqs_next = tile_reqs_q + {{(PIX_CNT_W - 1) {1'b0}}, present};
-  wire wr_take = wr_valid_q && dma_out_wr_ready_i;
+  wire wr_take = wr_valid && dma_out_wr_ready_i;
   wire [BEAT_CNT_W-1:0] wr_beats = {{(BEAT_CNT_W - LEN_W) {1'b0}}, wr_len_q} + 1'b1;
   wire [BEAT_CNT_W-1:0] present_beats = {{(BEAT_CNT_W - LEN_W) {1'b0}}, req_head_len} + 1'b1;
 
   // beats leave for taken requests, then discarded beats once nothing is owed ahead of them
-  wire wd_valid = beat_head_valid && (owed_q != {BEAT_CNT_W{1'b0}});
+  wire wd_valid = beat_head_valid && (owed != {BEAT_CNT_W{1'b0}});
   wire wd_take = wd_valid && dma_out_wd_ready_i;
-  wire discard_pop = beat_head_valid && (discard_q != {BEAT_CNT_W{1'b0}}) &&
-      (owed_q == {BEAT_CNT_W{1'b0}}) && !wr_valid_q;
+  wire discard_pop = beat_head_valid && (discard != {BEAT_CNT_W{1'b0}}) &&
+      (owed == {BEAT_CNT_W{1'b0}}) && !wr_valid;
   wire beat_pop = wd_take || discard_pop;
 
   // under abort the owed beats are sent, then the rest is dropped
-  wire quiet = !wr_valid_q && (owed_q == {BEAT_CNT_W{1'b0}});
+  wire quiet = !wr_valid && (owed == {BEAT_CNT_W{1'b0}});
   wire beat_flush = (cmd_abort_i && quiet) || cmd_layer_start_i;
 
   // the head tile ends when every request it gave the DMA is done, dones beyond it are later tiles'
   wire [DONE_W-1:0] end_head_done = {{(DONE_W - PIX_CNT_W) {1'b0}}, end_head_reqs};
   wire tile_hit = tile_head_valid && end_head_valid && (done_cnt_q >= end_head_done) &&
       !cmd_abort_i;
+
+  // The sequence tags count apart from the buffer pointers. The push tag is folded into the
+  // parity bits of the code as a beat enters and the pop tag removed as it leaves, so a beat read
+  // from the wrong slot reaches the DMA with a code that fails.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_tag_q <= {TAG_W{1'b0}};
+      pop_tag_q  <= {TAG_W{1'b0}};
+    end else if (beat_flush) begin
+      push_tag_q <= {TAG_W{1'b0}};
+      pop_tag_q  <= {TAG_W{1'b0}};
+    end else begin
+      push_tag_q <= push_tag_q + {{(TAG_W - 1) {1'b0}}, beat_in};
+      pop_tag_q  <= pop_tag_q + {{(TAG_W - 1) {1'b0}}, beat_pop};
+    end
+  end
+
+  wire [CODE_W-1:0] push_code = beat_code_i ^ {{(CODE_W - TAG_W) {1'b0}}, push_tag_q};
+  wire [CODE_W-1:0] pop_code = beat_head[BEAT_W-1-:CODE_W] ^
+      {{(CODE_W - TAG_W) {1'b0}}, pop_tag_q};
 
   mnt_out_fifo #(
       .WIDTH(REQ_W),
@@ -283,7 +308,7 @@ module mnt_out_wr #(
       .rst_ni     (rst_ni),
       .flush_i    (beat_flush),
       .push_i     (beat_in),
-      .push_data_i({beat_code_i, beat_last_i, beat_strb_i, beat_data_i}),
+      .push_data_i({push_code, beat_last_i, beat_strb_i, beat_data_i}),
       .pop_valid_o(beat_head_valid),
       .pop_i      (beat_pop),
       .pop_data_o (beat_head),
@@ -293,38 +318,67 @@ module mnt_out_wr #(
   // request port
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-      wr_addr_q  <= {ADDR_W{1'b0}};
-      wr_len_q   <= {LEN_W{1'b0}};
+      wr_addr_q <= {ADDR_W{1'b0}};
+      wr_len_q  <= {LEN_W{1'b0}};
     end else if (present) begin
-      wr_valid_q <= 1'b1;
-      wr_addr_q  <= req_head_addr;
-      wr_len_q   <= req_head_len;
-    end else if (dma_out_wr_ready_i) begin
-      wr_valid_q <= 1'b0;
+      wr_addr_q <= req_head_addr;
+      wr_len_q  <= req_head_len;
     end
   end
 
-  // beat accounting
+  // next state of the voted registers
+  wire wr_valid_next = present || (wr_valid && !dma_out_wr_ready_i);
+  wire [BEAT_CNT_W-1:0] owed_next = owed + (wr_take ? wr_beats : {BEAT_CNT_W{1'b0}}) -
+      {{(BEAT_CNT_W - 1) {1'b0}}, wd_take};
+  wire [BEAT_CNT_W-1:0] discard_next = beat_flush ? {BEAT_CNT_W{1'b0}} :
+      discard + (drop ? vrd_head_beats : {BEAT_CNT_W{1'b0}}) -
+      {{(BEAT_CNT_W - 1) {1'b0}}, discard_pop};
+
+  // an outvoted copy is rewritten at the next edge and changes nothing at the ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wr_valid_differ;
+  wire owed_differ;
+  wire discard_differ;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mnt_dma_vote #(
+      .WIDTH(1)
+  ) u_wr_valid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (wr_valid_next),
+      .q_o     (wr_valid),
+      .differ_o(wr_valid_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(BEAT_CNT_W)
+  ) u_owed (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (owed_next),
+      .q_o     (owed),
+      .differ_o(owed_differ)
+  );
+
+  mnt_dma_vote #(
+      .WIDTH(BEAT_CNT_W)
+  ) u_discard (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .d_i     (discard_next),
+      .q_o     (discard),
+      .differ_o(discard_differ)
+  );
+
+  // tile request count
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= {BEAT_CNT_W{1'b0}};
-      discard_q <= {BEAT_CNT_W{1'b0}};
+      tile_reqs_q <= {PIX_CNT_W{1'b0}};
+    end else if (queue_flush || end_push) begin
       tile_reqs_q <= {PIX_CNT_W{1'b0}};
     end else begin
-      owed_q <= owed_q + (wr_take ? wr_beats : {BEAT_CNT_W{1'b0}}) -
-          {{(BEAT_CNT_W - 1) {1'b0}}, wd_take};
-      if (beat_flush) begin
-        discard_q <= {BEAT_CNT_W{1'b0}};
-      end else begin
-        discard_q <= discard_q + (drop ? vrd_head_beats : {BEAT_CNT_W{1'b0}}) -
-            {{(BEAT_CNT_W - 1) {1'b0}}, discard_pop};
-      end
-      if (queue_flush || end_push) begin
-        tile_reqs_q <= {PIX_CNT_W{1'b0}};
-      end else begin
-        tile_reqs_q <= tile_reqs_next;
-      end
+      tile_reqs_q <= tile_reqs_next;
     end
   end
 
@@ -382,12 +436,12 @@ module mnt_out_wr #(
   assign beat_drop_o = beat_drop;
   assign res_pop_o = pixel_end;
 
-  assign out_dma_wr_valid_o = wr_valid_q;
+  assign out_dma_wr_valid_o = wr_valid;
   assign out_dma_wr_addr_o = wr_addr_q;
   assign out_dma_wr_len_o = wr_len_q;
 
   assign out_dma_wd_valid_o = wd_valid;
-  assign out_dma_wd_code_o = beat_head[BEAT_W-1-:CODE_W];
+  assign out_dma_wd_code_o = pop_code;
   assign out_dma_wd_last_o = beat_head[STRB_W+WORD_W];
   assign out_dma_wd_strb_o = beat_head[WORD_W+:STRB_W];
   assign out_dma_wd_data_o = beat_head[WORD_W-1:0];
@@ -402,6 +456,6 @@ module mnt_out_wr #(
   assign idle_o = quiet && (cmd_abort_i || ((req_count_o == {REQ_CNT_W{1'b0}}) &&
       (vrd_count == {REQ_CNT_W{1'b0}}) && (tile_count == {TILE_CNT_W{1'b0}}) &&
       (end_count == {TILE_CNT_W{1'b0}}) && (beat_count == {BEAT_CNT_W{1'b0}}) &&
-      (discard_q == {BEAT_CNT_W{1'b0}}) && !written_q && !fault_q));
+      (discard == {BEAT_CNT_W{1'b0}}) && !written_q && !fault_q));
 
 endmodule
