@@ -8,5 +8,6 @@ rtl/cmd/mnt_cmd_csr_chk.sv
 rtl/cmd/mnt_cmd_bound_chk.sv
 rtl/dma/mnt_dma_chk.sv
 rtl/out/mnt_out_chk.sv
+rtl/out/mnt_out_wr_chk.sv
 rtl/rck/mnt_rck_chk.sv
 rtl/wgt/mnt_wgt_chk.sv
