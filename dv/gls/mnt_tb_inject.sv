@@ -328,6 +328,16 @@ module mnt_tb_inject #(
     ok = 1'b0;
   endtask
 
+  task automatic out_wreq_flip(int field, int bit_index, output bit ok);
+    $error("gate level: no voted request register copy to flip");
+    ok = 1'b0;
+  endtask
+
+  task automatic out_buf_ptr_flip(bit read_side, int bit_index, output bit ok);
+    $error("gate level: no write buffer pointer copy to flip");
+    ok = 1'b0;
+  endtask
+
   task automatic wbuf_checks(bit on);
   endtask
 

@@ -1456,15 +1456,15 @@ module mnt_tb_inject #(
     lsb = buf_field_lsb(field);
     width = buf_field_width(field);
     if (bit_index < 0 || bit_index >= width) return;
-    in_memory = tb.dut.u_out.u_wr.u_beat_fifo.wr_ptr_q != tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q;
+    in_memory = tb.dut.u_out.u_wr.u_beat_fifo.wr_ptr != tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr;
     if (in_memory) begin
-      slot = int'(tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr_q) % BUF_DEPTH;
+      slot = int'(tb.dut.u_out.u_wr.u_beat_fifo.rd_ptr) % BUF_DEPTH;
       beat = tb.dut.u_out.u_wr.u_beat_fifo.u_ram.mem[slot];
     end else begin
 `ifdef VERILATOR
       return;
 `else
-      if (tb.dut.u_out.u_wr.u_beat_fifo.head_cnt_q == 0) return;
+      if (tb.dut.u_out.u_wr.u_beat_fifo.head_cnt == 0) return;
       beat = tb.dut.u_out.u_wr.u_beat_fifo.head0_q;
 `endif
     end
@@ -1600,6 +1600,57 @@ module mnt_tb_inject #(
       endcase
       default: ;
     endcase
+`endif
+  endtask
+
+  localparam int WREQ_VALID = 0;
+  localparam int WREQ_FIFO_WR = 1;
+  localparam int WREQ_FIFO_RD = 2;
+  localparam int WREQ_OWED = 3;
+
+  // One bit of the first of the three copies of a voted register of the output stage's request
+  // path, flipped at the time of the call: the presented request's valid, the write or read
+  // pointer of the request queue, or the count of beats owed to taken requests. The other two
+  // copies outvote it. In a Verilator build the write is refused and ok is 0.
+  task automatic out_wreq_flip(int field, int bit_index, output bit ok);
+`ifndef VERILATOR
+    int ptr_w;
+    int copy;
+    copy = 0;
+    ptr_w = $bits(tb.dut.u_out.u_wr.u_req_fifo.wr_ptr);
+`endif
+    ok = 1'b0;
+    if (bit_index < 0) return;
+`ifndef VERILATOR
+    case (field)
+      WREQ_VALID: `MNT_VOTE_FLIP(tb.dut.u_out.u_wr.u_wr_valid)
+      WREQ_FIFO_WR, WREQ_FIFO_RD:
+      if (bit_index < ptr_w) begin
+        bit_index = bit_index + (field == WREQ_FIFO_RD ? ptr_w : 0);
+        `MNT_VOTE_FLIP(tb.dut.u_out.u_wr.u_req_fifo.u_ctl)
+      end
+      WREQ_OWED: `MNT_VOTE_FLIP(tb.dut.u_out.u_wr.u_owed)
+      default: ;
+    endcase
+`endif
+  endtask
+
+  // One bit of the first copy of the write buffer's voted write or read pointer, flipped at the
+  // time of the call. In a Verilator build the write is refused and ok is 0.
+  task automatic out_buf_ptr_flip(bit read_side, int bit_index, output bit ok);
+`ifndef VERILATOR
+    int ptr_w;
+    int copy;
+    copy = 0;
+    ptr_w = $bits(tb.dut.u_out.u_wr.u_beat_fifo.wr_ptr);
+`endif
+    ok = 1'b0;
+    if (bit_index < 0) return;
+`ifndef VERILATOR
+    if (bit_index < ptr_w) begin
+      bit_index = bit_index + (read_side ? ptr_w : 0);
+      `MNT_VOTE_FLIP(tb.dut.u_out.u_wr.u_beat_fifo.u_ctl)
+    end
 `endif
   endtask
 
