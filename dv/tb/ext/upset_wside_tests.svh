@@ -346,25 +346,23 @@
 
     // The write of one beat of a parameter load is lost. The load never reports done, or its
     // stale slot fails every tile of the k-group that uses it, so the layer must end UNCORRECTABLE
-    // with no byte of that k-group written. The loads are counted from the layer's start, in
-    // k-group order.
+    // with no byte of that k-group written.
     task pload_one();
       mnt_layer l;
       mnt_fault_model m;
       bit [127:0] expect_log[$];
       bit [127:0] e;
       bit [3:0] code, want;
-      longint call_cycle;
-      longint accepts[$];
+      bit called;
       int beat, group, target, prior, errors_before, outcome, bytes, entry_tile, kind;
       int missing, timeouts;
-      process helper, counter;
+      process helper;
       l = out_layer(0);
       m = fault_model(l);
       beat = fault_rng.below(9);
       target = fault_rng.below(m.kg);
       group = -1;
-      call_cycle = -1;
+      called = 0;
       wside_clear();
       axi.timing = new();
       prior = fault_inj.retry_jobs;
@@ -373,42 +371,33 @@
       fault_push(l);
       fork
         begin
-          counter = process::self();
-          while (out_watch.cur != l) @(out_watch.sampled);
-          forever begin
-            if (tb.dut.u_out.u_param.accept === 1'b1) accepts.push_back(out_watch.cycle);
-            @(out_watch.sampled);
-          end
-        end
-        begin
           helper = process::self();
           while (out_watch.cur != l) @(out_watch.sampled);
           if (target > 0)
             while (!out_watch.param_beats.exists(target - 1) ||
                    out_watch.param_beats[target-1] < 9)
               @(out_watch.sampled);
-          call_cycle = out_watch.cycle;
+          called = !out_watch.param_beats.exists(target);
           tb.inject.out_param_write_drop(beat);
         end
       join_none
       wait_end_record(l, code);
       if (helper != null) helper.kill();
-      if (counter != null) counter.kill();
       helper = null;
-      counter = null;
       tb.inject.out_checks(1);
       if (hung) begin
         fault_settle();
         pload_outcome[2]++;
         return;
       end
-      // the drop hits the first load accepted at a later negative edge than the call
-      foreach (accepts[i]) if (group < 0 && call_cycle >= 0 && accepts[i] > call_cycle) group = i;
-      mnt_report::note($sformatf("%s: write of parameter beat %0d dropped in the load of k-group %0d",
+      // A load is taken only after the done of the one before, which follows its last beat, so
+      // the drop made from the last beat of k-group target - 1 on hits the load of target.
+      if (called && out_watch.param_beats.exists(target)) group = target;
+      mnt_report::note($sformatf("%s: lost write planned for parameter beat %0d of k-group %0d",
                                  l.name, beat, group));
       mnt_report::check(group >= 0 && group < m.kg, $sformatf(
-                        "%s: no parameter load started after the planned drop of beat %0d",
-                        l.name, beat));
+                        "%s: the load of k-group %0d did not start after the planned drop of beat %0d",
+                        l.name, target, beat));
       if (group >= 0) pload_made++;
 
       // every failed output check is of a tile of that k-group, and a TIMEOUT may end the list
