@@ -3549,7 +3549,9 @@ package mnt_tb_pkg;
         "upset_out_param", "upset_out_lane", "upset_out_flags", "upset_out_buf", "upset_out_wreg",
             "upset_out_force", "upset_out_meet", "upset_out_abort":
         test_upset_out(test);
-        "upset_out_wctl", "upset_out_walk", "upset_out_pload": test_upset_wside(test);
+        "upset_out_wctl", "upset_out_walk", "upset_out_pload", "upset_out_wreq",
+            "upset_out_bufptr":
+        test_upset_wside(test);
         "fault_campaign", "fault_dr1", "fault_dr2", "fault_dr3", "fault_dr4", "fault_dr5", "fault_dr13", "fault_dr14", "fault_dr15", "fault_dr16", "fault_colcheck", "fault_copy_pixel", "fault_retry_last", "fault_back_to_back", "fault_writes_outstanding", "fault_reset", "fault_side_last", "fault_side_first", "fault_side_first_exit", "fault_side_valid", "fault_side_bank", "fault_side_bank_early", "fault_tag_layer", "fault_pairs", "fault_late_wgt", "fault_late_side", "fault_overlap": test_fault(test);
         "faultsim_patterns": test_faultsim_patterns();
         "meet_err_abort": test_meet_err_abort();

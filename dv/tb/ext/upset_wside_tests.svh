@@ -9,6 +9,8 @@
     int walk_outcome[WALK_PARTS][4];
     int pload_made;
     int pload_outcome[3];
+    int wq_made[6][2];
+    int wq_outcome[6][3];
 
     function string wctl_name(int field);
       case (field)
@@ -57,6 +59,18 @@
       offset = 0;
       for (int i = first; i < part; i++) offset += walk_width(i);
       return offset;
+    endfunction
+
+    // the voted registers of the output stage's request path, then the write buffer's pointers
+    function string wq_name(int field);
+      case (field)
+        0: return "request valid";
+        1: return "request queue write pointer";
+        2: return "request queue read pointer";
+        3: return "beats owed";
+        4: return "buffer write pointer";
+        default: return "buffer read pointer";
+      endcase
     endfunction
 
     // the output tile of the beat that the write data channel presents now, or -1
@@ -458,6 +472,106 @@
       hang_next();
     endtask
 
+    // One copy of a voted register of the output stage's request path or of the write buffer's
+    // pointers is flipped, while the DMA is offered a request (busy set) or, for the request valid,
+    // also while none is offered. The copy is outvoted, so the layer must end OK with every byte
+    // written once right. The interface specification does not say whether the disagreement is
+    // reported, so one failed output check of one tile, with its retry, is accepted and counted.
+    task wq_one(int field, bit busy);
+      mnt_layer l;
+      mnt_fault_model m;
+      bit [127:0] expect_log[$];
+      bit [127:0] e;
+      bit [31:0] v;
+      bit [3:0] code, want;
+      bit ok;
+      int tile, count, bit_index, prior, errors_before, outcome, failed_tile;
+      string what;
+      process helper;
+      l = out_layer(fault_rng.percent(50), 1);
+      m = fault_model(l);
+      tile = out_pick_tile(m);
+      count = m.tile_count(tile % m.tiles);
+      bit_index = field == 0 ? 0 : fault_rng.below(3);
+      wside_clear();
+      axi.timing = new();
+      axi.timing.awready_pct = 40;
+      axi.timing.wready_pct = 30;
+      ok = 0;
+      prior = fault_inj.retry_jobs;
+      errors_before = mnt_report::failed;
+      // a disagreeing copy breaks the fault-free properties of the stage's bound checker
+      tb.inject.wbuf_checks(0);
+      fault_push(l);
+      fork
+        begin
+          helper = process::self();
+          while (out_watch.cur != l) @(out_watch.sampled);
+          out_wait_read(tile, 0, fault_rng.range(4, count / 2));
+          for (int tries = 0; tries < 20000 && !ok; tries++) begin
+            if (tries > 0) @(out_watch.sampled);
+            case (field)
+              0: if (tb.dut.out_dma_wr_valid !== busy) continue;
+              1, 2: if (tb.dut.out_dma_wr_valid !== 1'b1) continue;
+              default: if (tb.dut.out_dma_wd_valid !== 1'b1) continue;
+            endcase
+            for (int b = bit_index; b >= 0 && !ok; b--) begin
+              bit_index = b;
+              if (field < 4) tb.inject.out_wreq_flip(field, bit_index, ok);
+              else tb.inject.out_buf_ptr_flip(field == 5, bit_index, ok);
+            end
+            if (!ok) break;
+          end
+          if (ok)
+            mnt_report::note($sformatf("write path upset: %s bit %0d%s", wq_name(field),
+                                       bit_index, busy ? "" : " with no request offered"));
+        end
+      join_none
+      wait_end_record(l, code);
+      if (helper != null) helper.kill();
+      helper = null;
+      tb.inject.wbuf_checks(1);
+      axi.timing = new();
+      what = $sformatf("%s bit %0d", wq_name(field), bit_index);
+      if (hung) begin
+        fault_settle();
+        wq_outcome[field][2]++;
+        return;
+      end
+      mnt_report::check(ok, $sformatf("%s: the planned %s upset was never made", l.name, what));
+      if (ok) wq_made[field][busy]++;
+
+      failed_tile = -1;
+      foreach (fault_log[i]) begin
+        e = fault_log[i];
+        if (i == 0 && e[32+LOG_KIND_LSB+:VRD_W] == VRD_CHECKER && !e[32+LOG_RETRY_BIT] &&
+            e[96+:32] == 32'h1 << OUT_SYNDROME_BIT && e[64+:prm::LAYER_PIX_W] % m.tile_pix == 0) begin
+          failed_tile = int'(e[32+:prm::LAYER_TILE_W]);
+          m.out_fault(failed_tile, 0, 0, 32'h1 << OUT_SYNDROME_BIT);
+        end
+      end
+      wside_expect(m, expect_log, want);
+      mnt_report::check(code == CODE_OK, $sformatf("%s: %s upset, ended %s", l.name, what,
+                                                   code_name(code)));
+      mnt_report::check(fault_inj.retry_jobs - prior == (failed_tile >= 0 ? 1 : 0), $sformatf(
+                        "%s: %0d retry jobs after the %s upset", l.name,
+                        fault_inj.retry_jobs - prior, what));
+      mnt_report::check(sb.zero_beats.size() <= (failed_tile >= 0 ? 1 : 0), $sformatf(
+                        "%s: %0d beats with WSTRB all low after the %s upset", l.name,
+                        sb.zero_beats.size(), what));
+      rd(REG_CNT_CORRECTED, v);
+      mnt_report::check(v == fault_corrected, $sformatf("%s: CNT_CORRECTED went from %0d to %0d",
+                                                        l.name, fault_corrected, v));
+      record_check(l, code, expect_log, -1, prior);
+      if (code == CODE_OK && failed_tile >= 0)
+        mnt_report::check(wside_unwritten(l, failed_tile) == 0, $sformatf(
+                          "%s: %0d beats of tile %0d not written by its retry", l.name,
+                          wside_unwritten(l, failed_tile), failed_tile));
+      outcome = mnt_report::failed != errors_before ? 2 : failed_tile < 0 ? 0 : 1;
+      wq_outcome[field][outcome]++;
+      if (code != CODE_OK) hang_next();
+    endtask
+
     task test_upset_wside(string name);
       int layers;
       out_start();
@@ -494,6 +608,19 @@
           mnt_report::note($sformatf(
                            "lost parameter writes: made %0d, stall bound %0d, failed tiles %0d, wrong %0d",
                            pload_made, pload_outcome[0], pload_outcome[1], pload_outcome[2]));
+        end
+        "upset_out_wreq", "upset_out_bufptr": begin
+          for (int f = name == "upset_out_wreq" ? 0 : 4; f < (name == "upset_out_wreq" ? 4 : 6); f++)
+            for (int i = 0; i < layers; i++) begin
+              wq_one(f, 1);
+              if (f == 0) wq_one(f, 0);
+            end
+          mnt_report::note("write path upsets: register, made, no effect, one tile retried, wrong");
+          for (int f = 0; f < 6; f++)
+            if ((f < 4) == (name == "upset_out_wreq"))
+              mnt_report::note($sformatf("  %-28s %4d %4d %4d %4d", wq_name(f),
+                                         wq_made[f][0] + wq_made[f][1], wq_outcome[f][0],
+                                         wq_outcome[f][1], wq_outcome[f][2]));
         end
         default: mnt_report::error($sformatf("unknown write side upset test %s", name));
       endcase
