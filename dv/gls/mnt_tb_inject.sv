@@ -400,4 +400,20 @@ module mnt_tb_inject #(
     now = 1'b0;
   endtask
 
+  function automatic int out_walk_width(int part);
+    return 0;
+  endfunction
+
+  task automatic out_walk_flip(int field, int bit_index, output logic [127:0] old,
+                               output logic [127:0] now, output bit ok);
+    $error("gate level: no output walk register to flip");
+    old = '0;
+    now = '0;
+    ok  = 1'b0;
+  endtask
+
+  task automatic out_param_write_drop(int beat);
+    $error("gate level: no parameter write to drop");
+  endtask
+
 endmodule

@@ -1361,6 +1361,19 @@ module mnt_tb_inject #(
 `endif
   endtask
 
+  // width of each register that out_walk_flip walks through, in its order
+  function automatic int out_walk_width(int part);
+    case (part)
+      0: return $bits(tb.dut.u_out.u_walk.act_pixel_q);
+      1: return $bits(tb.dut.u_out.u_walk.act_left_q);
+      2: return $bits(tb.dut.u_out.u_walk.act_addr_q);
+      3: return $bits(tb.dut.u_out.u_walk.act_row_next_q);
+      4: return $bits(tb.dut.u_out.u_walk.open_addr_q);
+      5: return $bits(tb.dut.u_out.u_walk.act_kgroup_q);
+      default: return $bits(tb.dut.u_out.u_walk.next_kgroup_q);
+    endcase
+  endfunction
+
   // One bit of the output walk's registers, flipped at the first negative edge from the call on at
   // which the register holds a job: field 0 the pixel count (the pixel index act_pixel_q, then the
   // pixels left act_left_q), 1 the address (act_addr_q, act_row_next_q, open_addr_q), 2 the

@@ -42,15 +42,7 @@
     endfunction
 
     function int walk_width(int part);
-      case (part)
-        0: return $bits(tb.dut.u_out.u_walk.act_pixel_q);
-        1: return $bits(tb.dut.u_out.u_walk.act_left_q);
-        2: return $bits(tb.dut.u_out.u_walk.act_addr_q);
-        3: return $bits(tb.dut.u_out.u_walk.act_row_next_q);
-        4: return $bits(tb.dut.u_out.u_walk.open_addr_q);
-        5: return $bits(tb.dut.u_out.u_walk.act_kgroup_q);
-        default: return $bits(tb.dut.u_out.u_walk.next_kgroup_q);
-      endcase
+      return tb.inject.out_walk_width(part);
     endfunction
 
     function int walk_offset(int part);
