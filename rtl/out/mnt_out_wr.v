@@ -222,14 +222,15 @@ module mnt_out_wr #(
 
   // The sequence tags count apart from the buffer pointers. The push tag is folded into the
   // parity bits of the code as a beat enters and the pop tag removed as it leaves, so a beat read
-  // from the wrong slot reaches the DMA with a code that fails.
+  // from the wrong slot reaches the DMA with a code that fails. A flush empties the buffer by
+  // bringing the pop tag up to the push tag, not by clearing both, so beats left in the memory by
+  // an earlier layer keep older tags.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_tag_q <= {TAG_W{1'b0}};
       pop_tag_q  <= {TAG_W{1'b0}};
     end else if (beat_flush) begin
-      push_tag_q <= {TAG_W{1'b0}};
-      pop_tag_q  <= {TAG_W{1'b0}};
+      pop_tag_q <= push_tag_q;
     end else begin
       push_tag_q <= push_tag_q + {{(TAG_W - 1) {1'b0}}, beat_in};
       pop_tag_q  <= pop_tag_q + {{(TAG_W - 1) {1'b0}}, beat_pop};
