@@ -147,7 +147,7 @@ Units
      - ``mnt_out``
      - parameter load, re-check of the column identity of every drained pixel, requantization or raw INT32, output addressing and write bursts
 
-Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest with its compare and the second written-tile counts (``mnt_cmd_nest_par``), the parity of its bank states and tile records (``mnt_cmd_bank_par``), of its retry and drain records (``mnt_cmd_pq_par``) and of the layer configuration with the check's enable (``mnt_cmd_cfg_par``), its verdict acceptance (``mnt_cmd_accept``), the output stage's re-check of every drained pixel, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, and the DMA's request parity, its write data check and the second and third copies of the voted registers of its write side.
+Check and duplicated logic sits in modules of its own so that synthesis can count its cells: the checksum column, the row checker, the input sums, the exit check, the array's pass record, both filter builders, the read-time row check and the load position check, both syndrome copies with the verdict compare, the command processor's second copy of the loop nest with its compare and the second written-tile counts (``mnt_cmd_nest_par``), the parity of its bank states and tile records (``mnt_cmd_bank_par``), of its retry and drain records (``mnt_cmd_pq_par``) and of the layer configuration with the check's enable (``mnt_cmd_cfg_par``), its verdict acceptance (``mnt_cmd_accept``), the output stage's re-check of every drained pixel, its residue codes and checks of the parameters, the lanes and the finished beats and its tile tracker for write data failures, the DMA's request parity, its write data check, and the second and third copies of the voted registers of the DMA's write side and of the output stage's write path.
 
 Naming
 ------
@@ -363,6 +363,10 @@ Every pixel read is re-checked in ``mnt_out_recheck``. The N data lanes and the 
 Every finished beat carries its code (see DMA clients) into the write buffer, formed at the lane output from the registers that the lane checks compare. The gate handles a beat whose output check failed (``beat_bad``) like a failed re-check result, so neither that beat nor any later beat of the tile is buffered, and the tile ends failed. The gate keeps the sources of every failure in the tile and the pixel of the first one.
 
 A failure that the DMA reports for a buffered beat fails the tile of that beat. ``mnt_out_wtrack`` keeps one slot per tile, in tile order, from the tile's first presented request to its end report, with the beats presented for the tile and not yet taken by the DMA and a fail flag. A dropped request that ends a tile ends its slot as well. The beats of a tile's requests are offered together and the DMA takes beats in the order they are offered, so a taken beat belongs to the oldest slot that still owes beats, and ``dma_out_wd_in_bad`` sets that slot's flag. The W register holds the last beat taken until WREADY, so ``dma_out_wd_reg_bad`` sets the flag of the slot of the last beat taken. The register check reads only registers, so a ``dma_out_wd_reg_bad`` in a cycle in which the DMA also takes a new beat belongs to the beat still held in the register, which was taken in an earlier cycle, and it sets the flag of that beat's slot. A ``dma_out_wd_in_bad`` of the same cycle sets the flag of the new beat's slot. Both flags come before the write response of the beat's burst, and a tile's end is reported only after the responses of all its requests, so the flag is read after it is set and the slot is not reused before. A failure is therefore charged to its own tile and never to another tile in flight, whichever bank that tile came from. Four slots are enough, because the walk starts no tile while four are in flight. The tracker is cleared under abort, when no failure is reported.
+
+The registers of the write path that decide whether a request is presented and which beats go with it are kept in three copies and read through their vote (``mnt_dma_vote``). They are the valid of the presented request, the count of beats owed to requests the DMA has taken, the count of beats of dropped requests still to be discarded, and in each queue of the write path (``mnt_out_fifo``) the write and read pointers, the pending memory read, the number of filled head registers and the entry count. A copy flipped by a single upset is outvoted and rewritten at the next edge, so the request and write data ports behave as they would without the upset. Without the vote, a valid that rises on its own or a request queue pointer that jumps would present a stale request again, whose burst would take the next request's beats with passing codes, and an owed count flipped upward would keep the stage from reporting idle. The address and length of the presented request and of the queued requests, the tile's request count, the count of write responses and the slots of the tile tracker are single registers, and a single upset of them is not caught in the write path.
+
+The beat code binds the bytes, strobes and last flag of a beat together but not to the beat's place in the buffer. The write path therefore counts the beats pushed into the buffer and the beats popped from it in two 8-bit sequence tags, which are kept apart from the buffer's pointers. The push tag is added modulo 2 to the byte parities 0 to 7 of the code as the beat enters the buffer, and the pop tag is removed in the same way as the beat leaves, so the code at the write data port is the one defined under DMA clients. A beat read from another slot than the one the pop tag expects, for example after a read address fault, keeps the tag of its own push and fails the DMA's check as it is taken, so its tile is retried. A flush empties the buffer by setting the pop tag to the push tag, and beats left in the memory by an earlier layer keep their older tags. A wrong beat passes only when its tag equals the expected one modulo 256.
 
 At the end report of a tile with a failure before the buffer or a set flag, ``out_cmd_drain_fault_src`` gives the sources (bit 0 the drain re-check, bit 1 an output check) with ``out_cmd_drain_fault``, and the pixel is that of the first failure before the buffer, or 0 when there was none.
 
