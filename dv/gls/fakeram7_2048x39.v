@@ -4,20 +4,19 @@ module fakeram7_2048x39 (
     input  wire        we_in,
     input  wire [10:0] addr_in,
     input  wire [38:0] wd_in,
-    output reg  [38:0] rd_out
+    output wire [38:0] rd_out
 );
 
-  reg [38:0] mem[0:2047];
-
-  // a write leaves the read port holding its last word
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  mnt_gls_ram_sp #(
+      .WIDTH(39),
+      .DEPTH(2048)
+  ) u_ram (
+      .clk_i  (clk),
+      .ce_i   (ce_in),
+      .we_i   (we_in),
+      .addr_i (addr_in),
+      .wdata_i(wd_in),
+      .rdata_o(rd_out)
+  );
 
 endmodule

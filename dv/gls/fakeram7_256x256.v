@@ -4,20 +4,19 @@ module fakeram7_256x256 (
     input  wire         we_in,
     input  wire [  7:0] addr_in,
     input  wire [255:0] wd_in,
-    output reg  [255:0] rd_out
+    output wire [255:0] rd_out
 );
 
-  reg [255:0] mem[0:255];
-
-  // a write leaves the read port holding its last word
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  mnt_gls_ram_sp #(
+      .WIDTH(256),
+      .DEPTH(256)
+  ) u_ram (
+      .clk_i  (clk),
+      .ce_i   (ce_in),
+      .we_i   (we_in),
+      .addr_i (addr_in),
+      .wdata_i(wd_in),
+      .rdata_o(rd_out)
+  );
 
 endmodule

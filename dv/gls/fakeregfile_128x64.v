@@ -3,26 +3,26 @@ module fakeregfile_128x64 (
     input  wire        wclk,
     input  wire        ren_in,
     input  wire [ 6:0] raddr_in,
-    output reg  [63:0] rdata_out,
+    output wire [63:0] rdata_out,
     input  wire        wen_in,
     input  wire [ 6:0] waddr_in,
     input  wire [63:0] wdata_in,
     input  wire [63:0] wmask_in
 );
 
-  reg [63:0] mem[0:127];
-
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // a read of the row written at the same edge returns the old row
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  mnt_gls_regfile #(
+      .WIDTH(64),
+      .DEPTH(128)
+  ) u_regfile (
+      .rclk_i (rclk),
+      .wclk_i (wclk),
+      .re_i   (ren_in),
+      .raddr_i(raddr_in),
+      .rdata_o(rdata_out),
+      .we_i   (wen_in),
+      .waddr_i(waddr_in),
+      .wdata_i(wdata_in),
+      .wmask_i(wmask_in)
+  );
 
 endmodule

@@ -7,7 +7,8 @@ export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))mnt_unit.sdc
 
 # memory macros
-MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 \
+  fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
