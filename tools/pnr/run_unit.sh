@@ -13,7 +13,7 @@ lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cores=${PNR_CORES:-4}
 router=${PNR_ROUTER:-$(command -v laypnr)}
 [ -x "$router" ] || { echo "$name: no router"; exit 1; }
-macros="fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64"
+macros="fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46"
 
 rm -rf "$dir"
 mkdir -p "$dir"

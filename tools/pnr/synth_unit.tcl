@@ -15,7 +15,8 @@ foreach group {AO INVBUF OA SIMPLE} {
   }
 }
 read_liberty [glob $lib_dir/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
-foreach macro {fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64} {
+foreach macro {fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 \
+    fakeregfile_32x46} {
   read_liberty $lib_dir/NLDM/$macro.lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
