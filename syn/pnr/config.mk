@@ -1,12 +1,12 @@
-# layout of one block, named by UNIT, with top module UNIT_TOP and the netlist UNIT_NETLIST
+# layout of mnt_top at array size N, from the netlist TOP_NETLIST
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT_TOP)
-export DESIGN_NICKNAME = $(UNIT)
+export DESIGN_NAME = mnt_top
+export DESIGN_NICKNAME = mnt_top_n$(N)
 
-export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
-export SDC_FILE = $(dir $(DESIGN_CONFIG))mnt_unit.sdc
+export SYNTH_NETLIST_FILES = $(TOP_NETLIST)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))mnt_top.sdc
 
-# memory macros
+# memory macros, placed by the flow
 MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 \
   fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -21,19 +21,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 45
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-# small blocks with many ports get room at the edge for their pins
-ifneq ($(filter $(UNIT),acc_cmp acc_fix acc_vrd),)
-export CORE_UTILIZATION = 25
-endif
-
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 
 export NUM_CORES ?= 4
 

@@ -34,3 +34,6 @@ foreach corner $::env(CORNERS) {
   puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
 close $report
+
+# constraints as the final timing reads them, for the check of port delays and exceptions
+write_sdc -no_timestamp $::env(REPORTS_DIR)/6_constraints.sdc
