@@ -1,0 +1,45 @@
+# gatesyn tools/pnr/synth_top.tcl N OUT_DIR SDC THREADS
+set size [lindex $argv 0]
+set out [lindex $argv 1]
+set sdc [lindex $argv 2]
+set threads [lindex $argv 3]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file mkdir $out
+
+# slow corner cells, then the macros
+foreach group {AO INVBUF OA SIMPLE} {
+  foreach file [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] {
+    read_liberty $file
+  }
+}
+read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+foreach macro {fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 \
+    fakeregfile_32x46} {
+  read_liberty $lib_dir/$macro.lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+set files {}
+set list [open rtl/mnt_top.f]
+foreach line [split [read $list] "\n"] {
+  if {[string match "rtl/*.v" $line]} {
+    lappend files $line
+  }
+}
+close $list
+read_rtl -top mnt_top -include rtl/include -define MNT_MACROS=1 -parameter N=$size {*}$files
+
+# the units keep the ports of their text, behind which the gate-level wrapper rebuilds its probes
+set_keep_hierarchy -ports mnt_cmd mnt_dma mnt_act mnt_wgt mnt_array mnt_rck mnt_acc mnt_out
+set_design_rules -same_polarity
+# equal registers stay apart, because the check logic relies on copies of its own
+set_keep_registers
+set_thread_count $threads
+read_sdc $sdc
+
+synthesize -stages $out/stages
+report_results > $out/results.rpt
+report_checks -path_count 20 > $out/paths.rpt
+report_cell_usage > $out/cells.rpt
+report_cell_usage -flat > $out/cells_flat.rpt
+write_netlist $out/mnt_top.v
