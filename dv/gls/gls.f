@@ -1,5 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
+dv/gls/mnt_gls_ram_sp.v
+dv/gls/mnt_gls_regfile.v
 dv/gls/fakeram7_128x64.v
 dv/gls/fakeram7_256x32.v
 dv/gls/fakeram7_256x256.v
