@@ -40,7 +40,8 @@ Manteo-NPU is a safety-checked INT8 convolution engine. An N × N weight-station
 - INT8 output with per-channel bias, INT32 multiplier, round-half-up shift, ReLU and saturation, or raw INT32 partial sums.
 - Row and column syndromes in two compared copies, single-error correction in place, one retry, and an uncorrectable layer that raises `fault_o` with nothing written silently.
 - Further checks behind the lone-syndrome rules: the checksum filter built twice, every weight row summed again at use, a per-pass total of the activations leaving the array, the sideband and pass tag of every value, and a re-check of the column identity of every pixel as it is written.
-- Protection of the control state against single upsets: the array's pass record under parity with a pass-sequence and bank-ownership check built twice, the checksum lane's own sideband and drain bank select, the weight loader's load position check and read bound, a parity on every DMA request up to the AXI address channel, and the command processor's verdict acceptance, doubled loop nest and parity on its bank, retry and drain records and on the layer configuration. The output path after the drain re-check is not yet covered (see the known issues).
+- Protection of the control state against single upsets: the array's pass record under parity with a pass-sequence and bank-ownership check built twice, the checksum lane's own sideband, pass-first flag and drain bank select, the weight loader's load position check and read bound, a parity on every DMA request up to the AXI address channel, the command processor's verdict acceptance, doubled loop nest, a tile bound armed from the feeder's report or the array's tile end, a doubled enable of the configuration check and parity on its bank, retry and drain records and on the layer configuration, and three voted copies of the control registers of the DMA's write side and of the write buffer's queues.
+- Checks of the output path after the drain re-check: residue codes modulo 15 on the per-channel parameters (tagged with their k-group, quarter and load) and on every stage of every requantization lane and every RAW word, with the saturation and the quotient's sign run decided again in the check, a second walk of every drain job that compares each bank read, write address and tile entry, a parity of the beat's strobes and flags, and a parity of each byte with its strobe, tagged with the beat's place in the buffer, from the lane output through the write buffer to the AXI write data register, checked as the beat is taken in and while it is presented. A failure fails the tile with syndrome bit 6 and the tile is retried.
 - Two progress bounds (a tile's verdict within 1,024 cycles of its last pixel, no more than 4,096 quiet cycles in a layer) that end a hung layer as uncorrectable with a TIMEOUT log entry, and a clean abort that ends whatever a unit's control state holds.
 - An error log of 16 entries (layer, tile, channel, pixel, syndrome, kind) and counters of corrected tiles, retries and uncorrectable layers.
 - One parameterized source for the product (N = 32) and the reduced build (N = 8).
@@ -63,8 +64,9 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 | `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 8 CPU hours), then the cross-check |
 | `make faultsim-crosscheck` | a few faults of the array simulated by kyupy's own simulator and by the fault loop, compared on every array output in every cycle of the first 600 (`FAULTSIM_RUN` names the finished run, default `full`) |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
-| `make pnr` | each block at N = 8 (and one accumulator lane at N = 32) synthesized, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners, its reports checked and its routed netlist proved equal to its RTL |
-| `make gls` | the synthesized N = 8 netlist of the whole block in the top-level smoke test, started from unknown values |
+| `make pnr-top N=8` | the whole block at N = 8 synthesized with the units kept, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners from one config and one SDC, its reports checked and its routed netlist proved equal to its RTL (`N=32` for the product) |
+| `make gls` | the routed N = 8 netlist of the whole block in the top-level smoke test, started from unknown values (`make gls-units` runs the same on a synthesis that keeps the units' ports) |
+| `make faultsim-lane` | stuck-at fault simulation of one requantization lane with its check, at the moduli 3, 15 and 255, over operands drawn for an independent model of the requantization |
 | `make cases` | regenerates the independent reference layers of `dv/tests/cases` with NumPy and onnxruntime in a virtual environment |
 
 Results are written under `build/`. The fault simulation installs kyupy, NumPy and numba (which kyupy uses to compile its simulation kernels) in a virtual environment under `build/`.
