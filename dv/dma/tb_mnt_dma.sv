@@ -60,6 +60,7 @@ module tb_mnt_dma #(
   logic wr_ready;
   logic [31:0] wr_addr;
   logic [3:0] wr_len;
+  logic wr_par;
   logic wd_valid;
   logic wd_ready;
   logic [WORD_W-1:0] wd_data;
@@ -138,6 +139,7 @@ module tb_mnt_dma #(
       .dma_out_wr_ready_o  (wr_ready),
       .out_dma_wr_addr_i   (wr_addr),
       .out_dma_wr_len_i    (wr_len),
+      .out_dma_wr_par_i    (wr_par),
       .out_dma_wd_valid_i  (wd_valid),
       .dma_out_wd_ready_o  (wd_ready),
       .out_dma_wd_data_i   (wd_data),
@@ -186,6 +188,12 @@ module tb_mnt_dma #(
   int vote_flips = 0;
   int vote_flips_shown = 0;
 
+  // the request on the port while this is set has its parity inverted
+  bit wr_par_flip = 0;
+  int par_taken = 0;
+  int par_owed = 0;
+  int par_reported = 0;
+
   function automatic void tb_fail(string msg);
     tb_errors++;
     $error("dma %s: %s", sb.scenario, msg);
@@ -211,6 +219,7 @@ module tb_mnt_dma #(
     wr_valid = wdrv.req_valid;
     wr_addr  = wdrv.req_addr;
     wr_len   = wdrv.req_len;
+    wr_par   = ^{wr_addr[31:BEAT_SHIFT], wr_len} ^ wr_par_flip;
     wd_valid = wdrv.wd_valid;
     wd_data  = wdrv.wd_data[WORD_W-1:0];
     wd_strb  = wdrv.wd_strb[STRB_W-1:0];
@@ -263,7 +272,11 @@ module tb_mnt_dma #(
         end
       end
       if (wr_done) sb.done_seen(cycle);
-      if (err_valid)
+      if (err_valid && err_code == CODE_REQ_CHECK && int'(err_client) == CLIENT_WRITE &&
+          par_owed > 0) begin
+        par_owed--;
+        par_reported++;
+      end else if (err_valid)
         sb.report_seen(err_code, err_client, err_addr, CODE_RD_SLVERR, CODE_RD_DECERR,
                        CODE_WR_SLVERR, CODE_WR_DECERR, CLIENT_WRITE);
       if (u_dut.rd_err_valid && u_dut.wr_err_first) sb.rd_err_dropped();
@@ -289,7 +302,11 @@ module tb_mnt_dma #(
       end
       if (wr_valid && wr_ready) begin
         wdrv.req_accepted();
-        if (!cmd_abort) begin
+        if (wr_par_flip) begin
+          wr_par_flip = 0;
+          par_taken++;
+          par_owed++;
+        end else if (!cmd_abort) begin
           sb.wr_request(wr_addr, int'(wr_len));
           if (wr_len == 0) wr_req_cycle = cycle;
         end
@@ -902,6 +919,48 @@ module tb_mnt_dma #(
     $asserton(0, u_dut.u_mnt_dma_chk.a_wd_reg_good);
   endtask
 
+  // A request whose parity is wrong at the client port is taken, never reaches the address
+  // channel, holds its beats and is reported once. The abort that follows drops it.
+  task automatic scen_write_par();
+    int n;
+    logic [31:0] base;
+    scenario_start("write_par");
+    for (int k = 0; k < 6; k++) begin
+      base = wr_base(23) + 32'(k) * 32'h0001_0000;
+      add_writes(base, 8, 20, 30);
+      wait_drained(20000);
+      wr_par_flip = 1;
+      wdrv.add(base + 32'h0000_8000, int'(rng.range(0, 15)));
+      n = 0;
+      while (n < 200) begin
+        @(negedge clk);
+        if (axi_awvalid) tb_fail("request with a bad parity reached the address channel");
+        n++;
+      end
+      if (wr_par_flip) tb_fail("request with a bad parity not taken");
+      if (par_owed != 0) tb_fail("request with a bad parity not reported");
+      if (wdrv.owed_q.size() == 0) tb_fail("beats of a hidden request were taken");
+
+      // abort drops the hidden request and its beats
+      cmd_abort   = 1;
+      abort_phase = 1;
+      n = 0;
+      while ((!dma_idle || !wdrv.empty()) && n < 2000) begin
+        @(negedge clk);
+        n++;
+      end
+      if (!dma_idle) tb_fail("not idle under abort");
+      if (!wdrv.empty()) tb_fail("beats of a hidden request not taken under abort");
+      cmd_abort   = 0;
+      abort_phase = 0;
+      wdrv.flush();
+      sb.flush();
+      repeat (4) @(negedge clk);
+    end
+    add_writes(wr_base(24), 20, 20, 30);
+    scenario_end(100000);
+  endtask
+
   // read errors stream while write errors wait for the report port
   task automatic scen_error_collision();
     int unsigned page_beats = PAGE_BYTES / N;
@@ -956,6 +1015,7 @@ module tb_mnt_dma #(
     scen_write_errors();
     scen_write_code();
     scen_write_votes();
+    scen_write_par();
     scen_error_collision();
     scen_mixed();
     scen_read_throughput();
@@ -970,11 +1030,13 @@ module tb_mnt_dma #(
     $display("dma read error reports dropped for a write error held %0d times", sb.rd_err_drops);
     $display("dma write data: %0d beats taken with a bad code, %0d data register flips",
              code_bad_taken, reg_flips);
+    $display("dma request parity: %0d requests with a bad parity taken, %0d reported",
+             par_taken, par_reported);
     $display("dma voted copies: %0d flips, %0d of them under a presented beat and reported",
              vote_flips, vote_flips_shown);
     if (sb.total_rd_splits == 0 || sb.total_wr_splits == 0 || sb.reports_seen == 0 ||
         sb.total_dones == 0 || code_bad_taken == 0 || reg_flips == 0 || vote_flips == 0 ||
-        vote_flips_shown == 0)
+        vote_flips_shown == 0 || par_taken == 0 || par_reported != par_taken)
       tb_fail("part of the stimulus never ran");
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || sb.errors != 0 || tb_errors != 0) $fatal(1, "dma testbench failed");

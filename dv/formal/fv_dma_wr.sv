@@ -47,6 +47,9 @@ module fv_dma_wr (
 
   wire check_fail;
 
+  // the client forms the request parity where it checked the request
+  wire req_par = ^{req_addr_i[31:3], req_len_i};
+
   mnt_dma_wr #(
       .N       (N),
       .ERR_WAIT(ERR_WAIT_MAX)
@@ -58,6 +61,7 @@ module fv_dma_wr (
       .req_ready_o  (req_ready),
       .req_addr_i   (req_addr_i),
       .req_len_i    (req_len_i),
+      .req_par_i    (req_par),
       .wd_valid_i   (wd_valid_i),
       .wd_ready_o   (wd_ready),
       .wd_data_i    (wd_data_i),

@@ -57,6 +57,9 @@ module sim_dma_wr;
   logic [31:0] err_addr;
   logic idle;
 
+  // the client forms the request parity where it checked the request
+  wire req_par = ^{req_addr[31:3], req_len};
+
   mnt_dma_wr #(
       .N(N)
   ) dut (
@@ -67,6 +70,7 @@ module sim_dma_wr;
       .req_ready_o  (req_ready),
       .req_addr_i   (req_addr),
       .req_len_i    (req_len),
+      .req_par_i    (req_par),
       .wd_valid_i   (wd_valid),
       .wd_ready_o   (wd_ready),
       .wd_data_i    (wd_data),

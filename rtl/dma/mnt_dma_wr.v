@@ -14,6 +14,8 @@ module mnt_dma_wr #(
     input  wire [31:0] req_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 3:0] req_len_i,
+    // parity of the beat address and length, formed by the client where it checked the request
+    input  wire        req_par_i,
 
     input  wire           wd_valid_i,
     output wire           wd_ready_o,
@@ -120,8 +122,7 @@ module mnt_dma_wr #(
   wire [LEN_W-1:0] req_first_len = req_cross ? ~req_beat[LEN_W-1:0] : req_len_i;
   wire [PAGE_NUM_W-1:0] req_next_page = req_addr_i[ADDR_W-1:PAGE_SHIFT] + 1'b1;
 
-  // request parity and the parity of each part
-  wire req_par;
+  // parity of each part
   wire req_first_par;
   wire req_rest_par;
 
@@ -150,12 +151,7 @@ module mnt_dma_wr #(
   wire [LEN_W-1:0] issue_len = queue_len[issue_idx];
   wire issue_par = queue_par_q[issue_idx];
 
-  mnt_dma_wr_par #(
-      .N(N)
-  ) u_par (
-      .req_addr_i  (req_addr_i[ADDR_W-1:BEAT_SHIFT]),
-      .req_len_i   (req_len_i),
-      .req_par_o   (req_par),
+  mnt_dma_wr_par u_par (
       .issue_addr_i(issue_addr),
       .issue_len_i (issue_len),
       .issue_par_i (issue_par),
@@ -170,7 +166,7 @@ module mnt_dma_wr #(
   mnt_dma_split_par #(
       .N(N)
   ) u_split_par (
-      .par_i      (req_par),
+      .par_i      (req_par_i),
       .addr_i     (req_addr_i[ADDR_W-1:BEAT_SHIFT]),
       .len_i      (req_len_i),
       .first_len_i(req_first_len),

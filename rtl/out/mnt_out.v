@@ -54,6 +54,7 @@ module mnt_out #(
     input  wire        dma_out_wr_ready_i,
     output wire [31:0] out_dma_wr_addr_o,
     output wire [ 3:0] out_dma_wr_len_o,
+    output wire        out_dma_wr_par_o,
 
     output wire           out_dma_wd_valid_o,
     input  wire           dma_out_wd_ready_i,
@@ -605,6 +606,7 @@ module mnt_out #(
       .dma_out_wr_ready_i  (dma_out_wr_ready_i),
       .out_dma_wr_addr_o   (out_dma_wr_addr_o),
       .out_dma_wr_len_o    (out_dma_wr_len_o),
+      .out_dma_wr_par_o    (out_dma_wr_par_o),
       .out_dma_wd_valid_o  (out_dma_wd_valid_o),
       .dma_out_wd_ready_i  (dma_out_wd_ready_i),
       .out_dma_wd_data_o   (out_dma_wd_data_o),

@@ -39,6 +39,7 @@ module mnt_out_wr #(
     input  wire        dma_out_wr_ready_i,
     output wire [31:0] out_dma_wr_addr_o,
     output wire [ 3:0] out_dma_wr_len_o,
+    output wire        out_dma_wr_par_o,
 
     output wire           out_dma_wd_valid_o,
     input  wire           dma_out_wd_ready_i,
@@ -66,7 +67,7 @@ module mnt_out_wr #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LEN_W = 4;
-  localparam integer REQ_W = ADDR_W + LEN_W;
+  localparam integer REQ_W = ADDR_W + LEN_W + 1;
   localparam integer CODE_W = N + 1;
   localparam integer BEAT_W = CODE_W + 1 + STRB_W + WORD_W;
   localparam integer SRC_W = 2;
@@ -90,8 +91,9 @@ module mnt_out_wr #(
   // request queue head
   wire req_head_valid;
   wire [REQ_W-1:0] req_head;
-  wire [ADDR_W-1:0] req_head_addr = req_head[REQ_W-1:LEN_W];
-  wire [LEN_W-1:0] req_head_len = req_head[LEN_W-1:0];
+  wire [ADDR_W-1:0] req_head_addr = req_head[REQ_W-1-:ADDR_W];
+  wire [LEN_W-1:0] req_head_len = req_head[LEN_W:1];
+  wire req_head_par = req_head[0];
 
   // request verdict head, one verdict per request in request order
   wire vrd_head_valid;
@@ -132,6 +134,7 @@ module mnt_out_wr #(
   wire wr_valid;
   reg [ADDR_W-1:0] wr_addr_q;
   reg [LEN_W-1:0] wr_len_q;
+  reg wr_par_q;
   wire [BEAT_CNT_W-1:0] owed;
   wire [BEAT_CNT_W-1:0] discard;
   reg [PIX_CNT_W-1:0] tile_reqs_q;
@@ -241,6 +244,11 @@ module mnt_out_wr #(
   wire [CODE_W-1:0] pop_code = beat_head[BEAT_W-1-:CODE_W] ^
       {{(CODE_W - TAG_W) {1'b0}}, pop_tag_q};
 
+  // The request parity is formed where the walk has just checked the request and travels with
+  // it to the DMA, which checks it again before the address channel. The queue and the presented
+  // registers are then covered, which a parity formed at the DMA port would not cover.
+  wire req_par = ^{req_addr_i[ADDR_W-1:BEAT_SHIFT], req_len_i};
+
   mnt_out_fifo #(
       .WIDTH(REQ_W),
       .DEPTH(REQ_DEPTH)
@@ -249,7 +257,7 @@ module mnt_out_wr #(
       .rst_ni     (rst_ni),
       .flush_i    (queue_flush),
       .push_i     (req_push_i),
-      .push_data_i({req_addr_i, req_len_i}),
+      .push_data_i({req_addr_i, req_len_i, req_par}),
       .pop_valid_o(req_head_valid),
       .pop_i      (req_pop),
       .pop_data_o (req_head),
@@ -321,9 +329,11 @@ module mnt_out_wr #(
     if (!rst_ni) begin
       wr_addr_q <= {ADDR_W{1'b0}};
       wr_len_q  <= {LEN_W{1'b0}};
+      wr_par_q  <= 1'b0;
     end else if (present) begin
       wr_addr_q <= req_head_addr;
       wr_len_q  <= req_head_len;
+      wr_par_q  <= req_head_par;
     end
   end
 
@@ -440,6 +450,7 @@ module mnt_out_wr #(
   assign out_dma_wr_valid_o = wr_valid;
   assign out_dma_wr_addr_o = wr_addr_q;
   assign out_dma_wr_len_o = wr_len_q;
+  assign out_dma_wr_par_o = wr_par_q;
 
   assign out_dma_wd_valid_o = wd_valid;
   assign out_dma_wd_code_o = pop_code;

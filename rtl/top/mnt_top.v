@@ -120,6 +120,7 @@ module mnt_top #(
   wire dma_out_wr_ready;
   wire [ADDR_W-1:0] out_dma_wr_addr;
   wire [3:0] out_dma_wr_len;
+  wire out_dma_wr_par;
   wire out_dma_wd_valid;
   wire dma_out_wd_ready;
   wire [WORD_W-1:0] out_dma_wd_data;
@@ -447,6 +448,7 @@ module mnt_top #(
       .dma_out_wr_ready_o  (dma_out_wr_ready),
       .out_dma_wr_addr_i   (out_dma_wr_addr),
       .out_dma_wr_len_i    (out_dma_wr_len),
+      .out_dma_wr_par_i    (out_dma_wr_par),
       .out_dma_wd_valid_i  (out_dma_wd_valid),
       .dma_out_wd_ready_o  (dma_out_wd_ready),
       .out_dma_wd_data_i   (out_dma_wd_data),
@@ -740,6 +742,7 @@ module mnt_top #(
       .dma_out_wr_ready_i         (dma_out_wr_ready),
       .out_dma_wr_addr_o          (out_dma_wr_addr),
       .out_dma_wr_len_o           (out_dma_wr_len),
+      .out_dma_wr_par_o           (out_dma_wr_par),
       .out_dma_wd_valid_o         (out_dma_wd_valid),
       .dma_out_wd_ready_i         (dma_out_wd_ready),
       .out_dma_wd_data_o          (out_dma_wd_data),
