@@ -223,7 +223,7 @@ The write path has one beat buffer, which is in the output stage. A write reques
 
 The first SLVERR or DECERR response is reported on ``dma_cmd_err_*`` with the status code, the client (``CLIENT_WRITE`` for a write response) and the burst's start address. A read error goes to the report port first, and a write error waits at the head of the two-entry response queue while read errors are reported. A write error that has waited 32 cycles takes the report port, and the read error of that cycle is not reported, because an earlier read error already was. BREADY is therefore never low for longer than the interface specification allows. Under abort the DMA issues no new address and accepts and drops requests. Write bursts already issued still pull and send their beats, and once they have, every further beat on the write data port is accepted and dropped. The DMA completes every outstanding burst (read beats are still delivered with their valid) and is idle when nothing is outstanding. The output stage keeps offering owed beats until the last one is taken, so the abort is released only when both are idle. The DMA keeps at most 8 reads and 8 writes outstanding. Under abort ``dma_rd_last`` and ``dma_out_wr_done`` are not given for a request of which only a part was issued, so a client relies on ``dma_idle`` and not on them. Every read beat with an error response is reported, except one that meets a write error at the end of its wait, and the command processor keeps the first.
 
-Every request carries a parity bit over its beat address and ``len`` from the client port through the holding registers, the split register, the address skid and the write queue. For reads the parity also covers the client index that becomes ARID. The parity of each part of a split is derived from the parity of the whole request, so a flipped field before the split still shows at the bus. The parity is checked as a burst enters the address register and again in every cycle that the register is valid.
+Every request carries a parity bit over its beat address and ``len`` from the client port through the holding registers, the split register, the address skid and the write queue. For reads the parity also covers the client index that becomes ARID. The parity of each part of a split is derived from the parity of the whole request, so a flipped field before the split still shows at the bus. The parity is checked as a burst enters the address register and again in every cycle that the register is valid. The write client forms its parity as the request enters its own request queue, where the walk check has just compared the address, and presents it on ``out_dma_wr_par`` with the request. The DMA takes this bit and does not form its own, so an upset in the write buffer's request queue or presented request registers also fails the check.
 
 A burst that fails as it enters the register is hidden. ARVALID (AWVALID) stays low for it, the DMA issues nothing more on that channel, and under abort the burst is dropped. A hidden write burst sends no beat, and under abort its entry is removed from the queue. A burst that fails after its valid has been asserted stays presented, unchanged, until its handshake, and a write burst sends all its beats, because AXI does not allow a request to be withdrawn and the slave may already hold W beats of it. ARVALID and AWVALID are driven from flops, so a bit that flips in the address register during the first cycle of a burst reaches the bus and is handled as a failure after presentation. In both cases the failure is reported once on ``dma_cmd_err_*`` with the internal code ``CODE_REQ_CHECK`` and the client, ahead of any bus error of that cycle, and the command processor treats it as a failed check of its own records. The layer therefore ends UNCORRECTABLE with ``fault_o``, so a write to a wrong address is never silent.
 
@@ -458,7 +458,7 @@ The checks have these limits.
 * A run of bits set or cleared below bit 63 − sh of q is seen only by the residue. Such a run lies in the sign copies of q when u is small (a stuck gate of the coarse shift sets bits 23 to 54 of q at u = 1 and sh = 8), and it is missed at the values where its error is a multiple of m.
 * With K = 2 the tag weights 4 and 8 are 1 and 2 modulo 3, so some confusions of buffer and k-group carry equal tags. At K = 4 the tags {k-group 3, quarter 3} = 15 and {k-group 0, quarter 0} = 0 are equal modulo 15. Those two parameters lie in different buffers and in different quarters, so only a select that is wrong in buffer, half and quarter at once reads one for the other. No single upset of the select registers does that, and the epoch does not help there, because the two buffers' epochs may be equal. A parameter left from an earlier load of the same buffer carries the other epoch, whatever its tag.
 * Only the last load of a buffer is told apart from the one before it. A slot left unwritten by two loads in a row carries the expected epoch again, and an aborted load leaves such slots, but the written-beat check still fails the next load that loses a write.
-* The walk check covers the walk's registers up to the push into the write buffer. The write buffer's request queue, which holds the checked address until the request is presented and the DMA forms its request parity, and the k-group in its tile queue are not covered.
+* The walk check covers the walk's registers up to the push into the write buffer, and the request parity covers the address and length from there to the bus. The k-group in the write buffer's tile queue is not covered.
 * The code protects the beat from the lane output on. The write buffer and the DMA's write data register check it.
 
 Bank ownership
