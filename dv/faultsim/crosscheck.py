@@ -79,19 +79,8 @@ def draw(faults, classes, picks, seed):
 def engine_outputs(part, matrix, faults, chosen, cycles):
     """Array outputs of every engine machine in every cycle; slot 0 is fault-free, fault k is slot k + 1."""
     words = (len(chosen) + 1 + 63) // 64
-    grouped = {}
-    for slot, (index, _) in enumerate(chosen, 1):
-        fault = faults[index]
-        entry = grouped.setdefault(fault.key, [fault.sites, np.full(words, engine.ALL, dtype=np.uint64),
-                                               np.zeros(words, dtype=np.uint64)])
-        word, bit = divmod(slot, 64)
-        if fault.value == 0:
-            entry[1][word] &= ~(np.uint64(1) << np.uint64(bit))
-        else:
-            entry[2][word] |= np.uint64(1) << np.uint64(bit)
     machine = engine.Machine(part, words)
-    machine.set_faults([(site, and_mask, or_mask) for sites, and_mask, or_mask in grouped.values()
-                        for site in sites])
+    machine.set_faults(engine.fault_masks([(slot, faults[index]) for slot, (index, _) in enumerate(chosen, 1)], words))
     outputs = np.zeros((cycles, len(part.po_names), words), dtype=np.uint64)
     for cycle in range(cycles):
         outputs[cycle] = machine.step(run.expand(matrix[cycle], words))

@@ -8,6 +8,20 @@ from kyupy import sim
 
 ALL = np.uint64(0xFFFFFFFFFFFFFFFF)
 
+
+def fault_masks(slotted, words):
+    """Stuck-at faults given as (slot, fault) pairs, one machine per slot, as (site, and, or) masks."""
+    grouped = {}
+    for slot, fault in slotted:
+        entry = grouped.setdefault(fault.key, [fault.sites, np.full(words, ALL, dtype=np.uint64),
+                                               np.zeros(words, dtype=np.uint64)])
+        word, bit = divmod(slot, 64)
+        if fault.value == 0:
+            entry[1][word] &= ~(np.uint64(1) << np.uint64(bit))
+        else:
+            entry[2][word] |= np.uint64(1) << np.uint64(bit)
+    return [(site, and_mask, or_mask) for sites, and_mask, or_mask in grouped.values() for site in sites]
+
 # dense codes of the simulator's primitives
 CODES = {}
 for number, name in enumerate(("BUF1", "INV1", "AND2", "AND3", "AND4", "NAND2", "NAND3", "NAND4", "OR2", "OR3",

@@ -244,19 +244,8 @@ def simulate_batch(batch):
     slots = len(batch)
     words = (slots + 63) // 64
 
-    sites = {}
-    for slot, index in enumerate(batch):
-        fault = faults[index]
-        entry = sites.setdefault(fault.key, [fault.sites, np.full(words, engine.ALL, dtype=np.uint64),
-                                             np.zeros(words, dtype=np.uint64)])
-        word, bit = divmod(slot, 64)
-        if fault.value == 0:
-            entry[1][word] &= ~(np.uint64(1) << np.uint64(bit))
-        else:
-            entry[2][word] |= np.uint64(1) << np.uint64(bit)
     machine = engine.Machine(part, words)
-    machine.set_faults([(site, and_mask, or_mask) for site_list, and_mask, or_mask in sites.values()
-                        for site in site_list])
+    machine.set_faults(engine.fault_masks([(slot, faults[index]) for slot, index in enumerate(batch)], words))
 
     wrong = np.zeros(slots, dtype=np.int32)
     flagged_wrong = np.zeros(slots, dtype=np.int32)

@@ -298,26 +298,13 @@ def simulate_batch(batch):
     chained = any(faults[index].part == "mnt_array" for index in batch)
 
     # one machine per fault, sites grouped by their key
-    sites = {name: {} for name in PARTS}
-    for slot, index in enumerate(batch):
-        fault = faults[index]
-        entry = sites[fault.part].setdefault(fault.key, [fault.sites, np.full(words, engine.ALL, dtype=np.uint64),
-                                                         np.zeros(words, dtype=np.uint64)])
-        word, bit = divmod(slot, 64)
-        if fault.value == 0:
-            entry[1][word] &= ~(np.uint64(1) << np.uint64(bit))
-        else:
-            entry[2][word] |= np.uint64(1) << np.uint64(bit)
     machines = {}
     for name in PARTS:
         if name == "mnt_array" and not chained:
             continue
         machine = engine.Machine(parts[name], words)
-        flat = []
-        for site_list, and_mask, or_mask in sites[name].values():
-            for site in site_list:
-                flat.append((site, and_mask, or_mask))
-        machine.set_faults(flat)
+        machine.set_faults(engine.fault_masks(
+            [(slot, faults[index]) for slot, index in enumerate(batch) if faults[index].part == name], words))
         machines[name] = machine
 
     tiles = len(golden.tiles)
