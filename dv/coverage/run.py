@@ -44,6 +44,8 @@ DEPOSIT_TESTS = (
     "+TEST=upset_seq", "+TEST=upset_mid", "+TEST=upset_cfg_live",
     "+TEST=upset_out_param", "+TEST=upset_out_lane", "+TEST=upset_out_buf", "+TEST=upset_out_wreg",
     "+TEST=upset_out_force", "+TEST=upset_out_meet", "+TEST=upset_out_flags", "+TEST=upset_out_abort",
+    "+TEST=upset_out_wctl", "+TEST=upset_out_walk", "+TEST=upset_out_pload", "+TEST=upset_out_wreq",
+    "+TEST=upset_out_bufptr",
 )
 
 
