@@ -498,7 +498,7 @@ An array of 32 words and over 4,096 bits in ``mnt_ram_1r1w`` is built from faker
 Measured results
 ----------------
 
-The figures below were measured on the RTL as it stands by the make target named with each. Utilization uses the testbench memory with a fixed latency of 100 cycles for read data and write responses and no backpressure, at N = 32.
+The figures below were measured by the make target named with each. The synthesis and layout figures were taken on the RTL before the parity of each write request was formed in the write buffer instead of the DMA, the last change to the design, which adds one bit to each request queue entry and moves the parity tree of write requests out of the counted DMA module. Utilization uses the testbench memory with a fixed latency of 100 cycles for read data and write responses and no backpressure, at N = 32.
 
 .. list-table::
    :header-rows: 1
@@ -524,25 +524,25 @@ The figures below were measured on the RTL as it stands by the make target named
      - ≤ 48
      - ``make test``, the verdict-latency monitor in every top-level test
    * - synthesized cells, N = 32 and N = 8
-     - 636,638 and 266,322
+     - 645,472 and 281,167
      - 
      - ``make synth``
    * - timing at 2.5 ns, slow corner, whole block
-     - met by 24 ps (N = 32) and 101 ps (N = 8) by the synthesis layout estimate
+     - met by 19 ps (N = 32) and 3 ps (N = 8) by the synthesis layout estimate
      - met
      - ``make synth``
    * - check and duplicated logic, N = 32
-     - 12.2 % of cells (77,934 of 636,638)
+     - 18.3 % of cells (118,417 of 645,472)
      - ≤ 8 %
      - ``make synth``, missed
    * - mandated checks alone, N = 32 (table below)
-     - 10.5 % of cells (66,775 of 636,638)
+     - 10.5 % of cells (67,629 of 645,472)
      - ≤ 8 %
      - ``make synth``, missed
-   * - layout of every block at N = 8 and one accumulator lane at N = 32, WC and BC
-     - all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +5.1 ps (BC)
+   * - layout of the whole block at N = 8, WC and BC
+     - every net routed, no router DRC violation, setup slack +303.3 ps (WC) and +658.3 ps (BC), hold slack +46.4 ps (WC) and +11.4 ps (BC)
      - routed, no DRC violation, no negative slack
-     - ``make pnr``
+     - ``make pnr-top N=8``
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
      - 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %
      - ≥ 99 %
@@ -552,7 +552,7 @@ The figures below were measured on the RTL as it stands by the make target named
      - none set
      - ``make faultsim-lane``
 
-The structures that the requirements mandate take 10.5 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32 on the RTL before the checks of the output path were added, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
+The structures that the requirements mandate take 10.5 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
 
 .. list-table::
    :header-rows: 1
@@ -563,34 +563,34 @@ The structures that the requirements mandate take 10.5 % of the cells on their o
      - Share of the block
    * - checksum column of the array
      - ``mnt_array_ck_cell`` (32)
-     - 13,588
-     - 2.13 %
+     - 13,691
+     - 2.12 %
    * - checksum lane of the accumulator
      - one of the 33 ``mnt_acc_lane``
-     - 528
+     - 533
      - 0.08 %
    * - row checker, 32 lanes
      - ``mnt_rck``
-     - 15,372
-     - 2.41 %
+     - 15,395
+     - 2.39 %
    * - row and column syndromes, two copies
      - ``mnt_acc_syn`` (2)
-     - 29,382
-     - 4.62 %
+     - 30,175
+     - 4.67 %
    * - input sums
      - ``mnt_act_isum``
-     - 6,855
-     - 1.08 %
+     - 6,795
+     - 1.05 %
    * - the two checksum filter builders
      - ``mnt_wgt_filt_tree``, ``mnt_wgt_filt_chain``
-     - 1,050
+     - 1,040
      - 0.16 %
    * - total
      -
-     - 66,775
-     - 10.49 %
+     - 67,629
+     - 10.48 %
 
-The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. A listed module inside another listed module is counted at its own share, and a listed module that synthesis does not keep under ``mnt_top``, for example because its outputs drive nothing, fails the count. The parity and compare logic of the command processor and the request parity of the DMA sit in modules of their own and are counted.
+The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. A listed module inside another listed module is counted at its own share, and a listed module that synthesis does not keep under ``mnt_top``, for example because its outputs drive nothing, fails the count. The parity and compare logic of the command processor and the request parity checks of the DMA sit in modules of their own and are counted. The parity that the write buffer forms for each write request is not in a module of its own and is not counted.
 
 Stuck-at faults
 ~~~~~~~~~~~~~~~
