@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals, DR-49 from a reading of the output path, DR-50 to DR-60 from a review of the changed manuals on the output-path checks by a reader who had only the requirements and the manuals, DR-61 and DR-62 from the fault campaign without its skip, and DR-63 from the stuck-at campaign of one requantization lane.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. Each finding below is a case that was worked through and shown to fail. The fix column gives the change made to the design, or the reason for none, and the last column names the test or run that covers the case. A row whose test does not exist yet says so. Cases DR-13 to DR-16 came from a second reading of the plan and DR-17 to DR-19 from the fault-injection campaign at the top level. DR-20 to DR-30 were found while the checks were made leaner and the control state of every unit was gone through one upset at a time. DR-31 to DR-38 came from a review of the changed architecture manual by a reader who had only the requirements and that manual, DR-39 and DR-40 from a reading of the fault campaign and of the write path, DR-41 to DR-48 from a review of the changed manuals by a reader who had only the requirements and the manuals, DR-49 from a reading of the output path, DR-50 to DR-60 from a review of the changed manuals on the output-path checks by a reader who had only the requirements and the manuals, DR-61 and DR-62 from the fault campaign without its skip, DR-63 from the stuck-at campaign of one requantization lane, and DR-64 to DR-66 from a reading of the write path and its upset tests.
 
 .. list-table::
    :header-rows: 1
@@ -327,3 +327,18 @@ The architecture was reviewed before design work by readers who had only the req
      - serious
      - The lane check also compares bits 63 − sh to 63 of the quotient with the sign of the product, from a mask decoded in the check. No shifter fault is left that is never flagged. At K = 4 and 8 no fault of the lane is left that is never flagged, and at K = 2 three faults of the multiplier are.
      - ``make faultsim-lane``
+   * - DR-64
+     - The output stage's presented-request valid, the write buffer's queue pointers or its count of owed beats flips. A spurious valid or a pointer that jumps presents a stale request again, whose burst writes the next request's beats over a tile already written, and a count flipped upward stops the output stage from reporting idle.
+     - serious
+     - The request valid, the owed and discarded beat counts and the pointers, pending read and counts of every write-path queue are kept in three voted copies. A beat also carries a sequence tag of its place in the buffer, counted apart from the pointers, folded into its code as it enters and taken out as it leaves, so a beat read from the wrong slot fails the write data check.
+     - ``upset_out_wreq_n8``, ``upset_out_wreq_n32``, ``upset_out_bufptr_n8``, ``upset_out_bufptr_n32``
+   * - DR-65
+     - A bit of a write request's address or length flips in the write buffer's request queue or in the presented request register, after the output walk's check and before the DMA forms the request parity at its port, so the burst is written at a wrong address with a matching parity.
+     - serious
+     - The write buffer forms the parity as the request is pushed and carries it through the queue to the DMA, which checks the request against it and no longer forms a parity of its own.
+     - ``dma_n8``, ``dma_n32`` (scenario ``write_par``). No top-level test flips the queued request
+   * - DR-66
+     - A beat's request-last flag (or a RAW beat's half flag) flips between the walk and the write buffer. The beat fails its check, but the gate pairs requests with their results by that flag, so later beats of the layer leave in the wrong bursts.
+     - minor
+     - None yet. The misplaced beats fail the write data check or a drain re-check and the layer ends UNCORRECTABLE with ``fault_o`` in every case seen, instead of one retry. Listed in the known issues.
+     - ``upset_out_flags_n8``, ``upset_out_flags_n32`` (known, failing)

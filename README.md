@@ -61,7 +61,7 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 | `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler with its progress bounds and the verdict logic, and the same properties as SVA in the simulator |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied to a copy of the RTL, against the test that must catch it |
 | `make faultsim-sample` | the stuck-at fault simulation flow on a fixed sample of 384 faults, failing below 99 % |
-| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 8 CPU hours), then the cross-check |
+| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`99.17 % (239 of 241), 95 % lower bound 97.03 %=0` for the whole list, about 8 CPU hours), then the cross-check |
 | `make faultsim-crosscheck` | a few faults of the array simulated by kyupy's own simulator and by the fault loop, compared on every array output in every cycle of the first 600 (`FAULTSIM_RUN` names the finished run, default `full`) |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
 | `make pnr-top N=8` | the whole block at N = 8 synthesized with the units kept, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners from one config and one SDC, its reports checked and its routed netlist proved equal to its RTL (`N=32` for the product) |
@@ -81,33 +81,39 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
 | Worst verdict latency after a tile's last accumulation | 23 cycles | ≤ 48 | `test` (every top-level test) |
-| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %; the CI sample of 384: 100 % (236 of 236), 95 % lower bound 98.40 % | ≥ 99 % | `faultsim` |
-| Check and duplicated logic, N = 32 | 12.2 % of cells (77,934 of 636,638) | ≤ 8 % | `synth`, missed |
-| Synthesized cells, N = 32 and N = 8 | 636,638 and 266,322 | | `synth` |
-| Timing at 2.5 ns, slow corner, whole block | met by 24 ps (N = 32) and 101 ps (N = 8) by the synthesis layout estimate | met | `synth` |
-| Layout of every block at N = 8 and one lane at N = 32 | all 15 blocks routed with no router DRC violation, worst setup slack +4.0 ps (WC) and worst hold slack +5.1 ps (BC) | routed, no DRC violation, no negative slack | `pnr` |
-| Equivalence of every routed block netlist with its RTL | 15 of 15 proved | proved | `pnr` |
-| Gate-level smoke test of the N = 8 netlist from unknown values | passes (20 checks), every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
-| RTL line and branch coverage, N = 8 | 98.7 % of lines and 98.5 % of branches after the listed exclusions, 28 of 28 cover points | ≥ 90 % | `coverage` |
+| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.77 % (12,854 of 12,883) in a sample of 20,000 of 303,810 faults, 95 % lower bound 99.68 %; the CI sample of 384: 99.17 % (239 of 241), 95 % lower bound 97.03 % | ≥ 99 % | `faultsim`, `faultsim-sample` |
+| Stuck-at faults of one requantization lane with its check that change a byte and are flagged, modulus 15 | 99.30 % at the first wrong byte and 95.52 % at every wrong byte (30,608 of 32,042), none never flagged, over 3,000 operand sets | none set | `faultsim-lane` |
+| Check and duplicated logic, N = 32 | 18.3 % of cells (118,417 of 645,472) | ≤ 8 % | `synth`, missed |
+| Synthesized cells, N = 32 and N = 8 | 645,472 and 281,167 | | `synth` |
+| Timing at 2.5 ns, slow corner, whole block | met by 19 ps (N = 32) and 3 ps (N = 8) by the synthesis layout estimate | met | `synth` |
+| Layout of the whole block, N = 8 | 419,928 cells, 61,617 µm², every net routed, no router DRC violation, setup slack +303.3 ps (WC) and +658.3 ps (BC), hold slack +46.4 ps (WC) and +11.4 ps (BC), 21 minutes on 4 cores | routed, no DRC violation, no negative slack | `pnr-top N=8` |
+| Layout of the whole block, N = 32 | not laid out whole: one attempt on the RTL before the output-path checks reached detailed routing with 7,400 router DRC violations and unrouted nets after 28 minutes (591,667 synthesized cells) | routed, no DRC violation, no negative slack | `pnr-top N=32` |
+| Equivalence of the routed N = 8 netlist with its RTL | not proved: the proof of this netlist was still searching after 35 minutes when the session ended; a netlist of the RTL before the output-path checks was proved in 5 minutes | proved | `pnr-top N=8` |
+| Gate-level smoke test of the routed N = 8 netlist from unknown values | passes (20 checks) on the netlist of the layout above, every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
+| RTL line and branch coverage, N = 8 | 97.4 % of lines and 98.2 % of branches after the listed exclusions, 28 of 30 cover points (the two of `cg_out_check` are sampled only by upset tests, which the Verilator build leaves out) | ≥ 90 % | `coverage` |
 | Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
 | Proofs | 9 SymbiYosys jobs proved (the DMA write path to a depth of 9), the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
-The check share is by module (`make synth` prints the table): the two syndrome copies 29,382 cells, the row checker 15,372, the checksum column 13,588, the input sums 6,855, the verdict, correction and copy compare 2,692, the filter builders, the read-time row check and the load position check 2,544, the exit check 2,321, the drain re-check 2,204, the sideband, pass record, second sequence copy and tag checks 2,096, one of the 33 accumulator lanes 528 and the second loop nest 352. The parity of the command processor's records and of the layer configuration and the request parity of the DMA sit inside their units and are not counted.
+The check share is by module (`make synth` prints the table): the two syndrome copies 30,175 cells, the residue checks of the 16 requantization lanes 19,009 with 9,802 in the residue folds of all output-stage checks, the row checker 15,395, the checksum column 13,691, the input sums 6,795, the parameter codes 3,538, the second walk of the output stage 2,903, the exit check 2,330, the drain re-check 2,174, and under 2,000 each for the remaining checks of the array, the accumulator, the weight loader, the command processor, the DMA and the output stage. The synthesis and layout figures were measured on the RTL before the parity of write requests was carried from the write buffer to the DMA, the last change to the design, which adds one bit to each entry of the request queue.
 
 ## Known issues
 
-- Check and duplicated logic take 12.2 % of the synthesized cells at N = 32 against the 8 % budget, after two attempts at leaner checks (15.8 % before). The largest parts are the two syndrome copies, which keep a row sum and a snapshot per lane, the N-lane row checker and the checksum column, which the requirements mandate. No check was removed or weakened to reach the figure.
-- Most single upsets of control state that are caught end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a record check of the command processor (its records, the layer configuration and the DMA's requests), and many flips of the feeder's tile-last or pass-first flag. A flip of the feeder's tile-last flag can also leave a row reference in the row checker that no tile takes, and the layer then ends through the stall bound after about 4,096 cycles. This costs availability, not correctness.
-- Of the 27 stuck-at faults of the fault-simulation sample that change an output and are not flagged, 26 lie in the first copy of the array's pass-sequence check and its pass record, where a stuck pass count, record pointer or pass-start gate loses a tile's end. The first tile each fault changes is flagged or gets no verdict, so the retry or the tile bound ends the layer with `fault_o`, but the open replay shows later tiles of the same layer with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list.
-- The drain re-check test of a held verdict (`fault_overlap_n32`, known) does not land its drain fault in the cycle of a verdict at N = 32, because a long write latency also slows the drains behind it and moves the verdicts. At N = 8 the held verdict is reached (`fault_overlap_n8`). The overlap rule of a tile's last pass itself is shown by the argument of DR-36 and checked by the accumulator's snapshot assertion in every run.
-- The checks end at the drain re-check. The requantization, the per-channel parameters held in the output stage, the output stage's write buffer and the DMA's write data register carry no check, so a single upset there writes wrong bytes without a flag (DR-49). This is known data corruption under a single upset, and it is why this version is not released.
-- A lost or misdirected report of a tile's last pixel from the feeder refuses that tile's verdict and ends the layer UNCORRECTABLE after the first failure instead of a retry (DR-43), and a bank bit flipped in the array's sideband line between the head and the check point can make a tile being drained in the other bank fail its re-check (DR-45). Neither writes a wrong byte.
-- A configuration check that is switched off by a flip of its own enable (`cfg_live_q`) stays off for the rest of that layer, so a second upset in the same layer would be unchecked.
+This version is not released. The output path is now checked, but a flip of a beat's request-last flag before the write buffer still ends its layer UNCORRECTABLE instead of a retry, several registers of the write path are still single flops whose upsets have not been analysed one by one, and the N = 32 build has not been laid out whole (see below).
+
+- Check and duplicated logic take 18.3 % of the synthesized cells at N = 32 against the 8 % budget, missed after two attempts at leaner checks (15.8 % and then 12.2 % before the output path was checked). The structures that the requirements mandate (checksum column, row checker, two syndrome copies, input sums, two filter builders) take 10.5 % on their own. The checks of the output path added about 38,000 cells (5.9 %), most of them the residue checks of the 16 requantization lanes. No check was removed or weakened to reach the figure.
+- A flip of a beat's request-last flag (or, in a RAW layer, its half flag) between the walk and the write buffer is caught, but the gate pairs requests with their results by that flag, so the later beats of the layer leave in the wrong bursts. Their beats fail the write data check or a later tile's drain re-check and the layer ends UNCORRECTABLE with `fault_o` (or through the stall bound at N = 32) instead of one retry (`upset_out_flags_n8`, `upset_out_flags_n32`, known). Every such layer seen ended with `fault_o`.
+- Several registers of the write path are still single flops: the count of a tile's requests and of write responses, the beat count of a request at the gate, the gate's failure state and the slots of the tile tracker in the output stage, the address, final flag and response registers of the DMA's write side, and its B and AR sides. Their upsets have been reasoned about but not injected, and an upset of a count could end a tile's write early or late.
+- Most single upsets of control state that are caught end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a parameter corrupted after its load or a parameter write lost in its load (parameters are not loaded again, DR-55), a record check of the command processor (its records, the layer configuration and the DMA's requests), and many flips of the feeder's tile-last or pass-first flag (9 of 14 tile-last flips in `upset_feed_n8`). A flip of the feeder's tile-last flag can also leave a row reference in the row checker that no tile takes, and the layer then ends through the stall bound after about 4,096 cycles. This costs availability, not correctness.
+- A layer that ends through the clean abort after a write data register failed its check while its beat was presented ends UNCORRECTABLE even when the tile's retry has already written the beat again, because the engine does not track which tiles were written again.
+- The residue code modulo 15 misses a wrong value whose error is a multiple of 15. One lane with its check flags 99.30 % of the stuck-at faults that change a byte at the first wrong byte and 95.52 % at every wrong byte, and no fault of the lane is left that is never flagged (`make faultsim-lane`). The misses at some values lie in the multiplier's partial products, in runs of the shifter below the checked sign bits and in the stage enables.
+- The write buffer's code binds a beat to its place by an 8-bit sequence tag, so a beat read from a slot 256 beats away passes.
+- Of the stuck-at faults of the fault-simulation sample that change an output and are not flagged, most lie in the first copy of the array's pass-sequence check and its pass record, where a stuck pass count, record pointer or pass-start gate loses a tile's end. The first tile each fault changes is flagged or gets no verdict, so the retry or the tile bound ends the layer with `fault_o`, but the open replay shows later tiles of the same layer with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list.
 - A flipped configuration field is reported one cycle after the flip and the abort follows a few cycles later, so a request formed from the flipped value in that window can still reach the bus. The layer then ends UNCORRECTABLE with `fault_o`, so such a write is not silent. A DMA address register that flips while its burst waits for AWREADY or ARREADY changes the address under valid, which no design can prevent, and is reported the same way.
-- The scheduler proof takes its reference of which armed tile is older from the same update rule as `mnt_cmd_bound`, so that rule is not checked independently. With the short bounds of the proof a bank cannot be fed again while the other tile stays armed, and no test makes that happen either.
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - In `upset_cfg_n32` (known) a flip of W_IN from 20 to 52 is caught by the configuration parity, but before the abort the feeder reads scratchpad words that were never written. In the four-state simulator their unknown values reach the array's fault output, the array never reports idle and the layer does not end. The same test with every register and memory started from random two-state values (`upset_cfg_n32_rs`) passes, W_IN flip included, so the hang is shown only for unknown values, which silicon does not hold.
-- The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time.
-- The layout margins are thin: the copy B syndrome block meets setup at WC by 4.0 ps, and every block meets hold at BC by 5 to 11 ps.
-- Layout is done block by block at N = 8: the top-level wiring, the glue of `mnt_acc` and the N = 32 build other than one accumulator lane are not laid out, and no KLayout DRC or LVS is run. The gate-level run uses a synthesis that keeps the units' ports, not the netlist of `make synth`.
+- The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time, and the scheduler proof closes its induction at step 3 of 4.
+- The formal fault list (`make formal-faults`, outside CI) holds entries of the DMA whose text is no longer in the RTL, so that target stops on them.
+- The equivalence proof of the routed N = 8 netlist of this version did not finish in the session (still searching after 35 minutes), so that netlist is not proved equal to its RTL.
+- The whole block is laid out at N = 8 only. The N = 32 build, the product, has not been laid out whole: its one attempt, on the RTL before the output-path checks, ended in detailed routing with 7,400 router DRC violations and unrouted nets, and no second attempt was finished. No KLayout DRC or LVS is run.
+- The hold margin of the N = 8 layout at BC is 11.4 ps, and synthesis meets the clock at N = 8 by 3 ps only, on a path of the accumulator lane.
