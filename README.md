@@ -87,7 +87,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Synthesized cells, N = 32 and N = 8 | 645,472 and 281,167 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 19 ps (N = 32) and 3 ps (N = 8) by the synthesis layout estimate | met | `synth` |
 | Layout of the whole block, N = 8 | 419,928 cells, 61,617 µm², every net routed, no router DRC violation, setup slack +303.3 ps (WC) and +658.3 ps (BC), hold slack +46.4 ps (WC) and +11.4 ps (BC), 21 minutes on 4 cores | routed, no DRC violation, no negative slack | `pnr-top N=8` |
-| Layout of the whole block, N = 32 | not laid out whole: one attempt on the RTL before the output-path checks reached detailed routing with 7,400 router DRC violations and unrouted nets after 28 minutes (591,667 synthesized cells) | routed, no DRC violation, no negative slack | `pnr-top N=32` |
+| Layout of the whole block, N = 32 | missed after two attempts, on the RTL before the output-path checks (591,667 synthesized cells, 109 macros, 6 cores): the better one stopped in detailed routing with 4,878 router DRC violations and unrouted nets after 41 minutes, with setup slack +188.7 ps at WC after global routing | routed, no DRC violation, no negative slack | `pnr-top N=32` |
 | Equivalence of the routed N = 8 netlist with its RTL | not proved: the proof of this netlist was still searching after 35 minutes when the session ended; a netlist of the RTL before the output-path checks was proved in 5 minutes | proved | `pnr-top N=8` |
 | Gate-level smoke test of the routed N = 8 netlist from unknown values | passes (20 checks) on the netlist of the layout above, every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
 | RTL line and branch coverage, N = 8 | 97.4 % of lines and 98.2 % of branches after the listed exclusions, 28 of 30 cover points (the two of `cg_out_check` are sampled only by upset tests, which the Verilator build leaves out) | ≥ 90 % | `coverage` |
@@ -115,5 +115,5 @@ This version is not released. The output path is now checked, but a flip of a be
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time, and the scheduler proof closes its induction at step 3 of 4.
 - The formal fault list (`make formal-faults`, outside CI) holds entries of the DMA whose text is no longer in the RTL, so that target stops on them.
 - The equivalence proof of the routed N = 8 netlist of this version did not finish in the session (still searching after 35 minutes), so that netlist is not proved equal to its RTL.
-- The whole block is laid out at N = 8 only. The N = 32 build, the product, has not been laid out whole: its one attempt, on the RTL before the output-path checks, ended in detailed routing with 7,400 router DRC violations and unrouted nets, and no second attempt was finished. No KLayout DRC or LVS is run.
+- The whole block is laid out at N = 8 only. The N = 32 build, the product, missed after two attempts on the RTL before the output-path checks: with a macro halo of 2 µm detailed routing stopped with 4,878 violations and unrouted nets after 41 minutes (setup slack +188.7 ps at WC after global routing), and with 10 µm with 7,400. Nearly all violations lie on M4 at the pin edge of 40 of the 66 accumulator register-file macros, whose 212 pins sit 0.144 µm apart on one edge. A macro placement file that keeps those edges clear has not been tried. No KLayout DRC or LVS is run.
 - The hold margin of the N = 8 layout at BC is 11.4 ps, and synthesis meets the clock at N = 8 by 3 ps only, on a path of the accumulator lane.
