@@ -543,6 +543,10 @@ The figures below were measured by the make target named with each. The synthesi
      - every net routed, no router DRC violation, setup slack +303.3 ps (WC) and +658.3 ps (BC), hold slack +46.4 ps (WC) and +11.4 ps (BC)
      - routed, no DRC violation, no negative slack
      - ``make pnr-top N=8``
+   * - layout of the whole block at N = 32
+     - not routed: two attempts stopped in detailed routing, the better with 4,878 violations at the pin edges of the accumulator's register-file macros
+     - routed, no DRC violation, no negative slack
+     - ``make pnr-top N=32``, missed
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
      - 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %
      - ≥ 99 %
