@@ -52,19 +52,8 @@ module mnt_out_beat_check #(
   localparam integer HALF = N / 2;
   localparam integer QUARTER = N / 4;
   localparam integer LANE_STAGES = 9;
-  localparam [K-1:0] ONES = {K{1'b1}};
 
-  function [K-1:0] mod_add;
-    input [K-1:0] a;
-    input [K-1:0] b;
-    reg [  K:0] sum;
-    reg [K-1:0] folded;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      folded = sum[K-1:0] + {{(K - 1) {1'b0}}, sum[K]};
-      mod_add = (folded == ONES) ? {K{1'b0}} : folded;
-    end
-  endfunction
+  `include "mnt_mod_add.vh"
 
   // int8 sideband parity and the failures found before the lanes
   reg [LANE_STAGES:1] par_q;

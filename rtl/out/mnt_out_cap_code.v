@@ -38,19 +38,8 @@ module mnt_out_cap_code #(
   localparam integer HALF = N / 2;
   localparam integer QUARTER = N / 4;
   localparam integer META_W = 9;
-  localparam [K-1:0] ONES = {K{1'b1}};
 
-  function [K-1:0] mod_add;
-    input [K-1:0] a;
-    input [K-1:0] b;
-    reg [  K:0] sum;
-    reg [K-1:0] folded;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      folded = sum[K-1:0] + {{(K - 1) {1'b0}}, sum[K]};
-      mod_add = (folded == ONES) ? {K{1'b0}} : folded;
-    end
-  endfunction
+  `include "mnt_mod_add.vh"
 
   // read codes until the data returns
   reg [META_W-1:0] meta_d_q[0:ACC_RD_LAT-1];

@@ -36,20 +36,8 @@ module mnt_out_lane_check #(
   localparam integer OUT_W = 8;
   localparam integer FINE_W = 3;
   localparam integer ROT_W = (K > 4) ? 3 : ((K > 2) ? 2 : 1);
-  localparam [K-1:0] ONES = {K{1'b1}};
 
-  // a + b modulo 2^K - 1, zero kept as all zeros
-  function [K-1:0] mod_add;
-    input [K-1:0] a;
-    input [K-1:0] b;
-    reg [  K:0] sum;
-    reg [K-1:0] folded;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      folded = sum[K-1:0] + {{(K - 1) {1'b0}}, sum[K]};
-      mod_add = (folded == ONES) ? {K{1'b0}} : folded;
-    end
-  endfunction
+  `include "mnt_mod_add.vh"
 
   // the complement is the negative
   function [K-1:0] mod_sub;

@@ -42,19 +42,8 @@ module mnt_out_param_code #(
   localparam integer SHIFT_W = 6;
   localparam integer BEAT_IDX_W = 4;
   localparam [BEAT_IDX_W-1:0] SHIFT_BEAT = 4'd8;
-  localparam [K-1:0] ONES = {K{1'b1}};
 
-  function [K-1:0] mod_add;
-    input [K-1:0] a;
-    input [K-1:0] b;
-    reg [  K:0] sum;
-    reg [K-1:0] folded;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      folded = sum[K-1:0] + {{(K - 1) {1'b0}}, sum[K]};
-      mod_add = (folded == ONES) ? {K{1'b0}} : folded;
-    end
-  endfunction
+  `include "mnt_mod_add.vh"
 
   // The tag counts the beats of the load apart from the loader's own count, so a beat written to
   // the wrong place carries the tag of the place it came from.
