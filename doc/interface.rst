@@ -69,7 +69,7 @@ AXI signals not listed (cache, protection, lock, QoS, user) are not driven by th
 Reset
 -----
 
-``rst_ni`` resets the whole block asynchronously. Its release is synchronized inside the block, and the block leaves reset in the second rising edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low and until that edge, ``apb_pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``irq_o`` and ``fault_o`` are low, so no port accepts or starts a transfer. An APB access that is started during this time waits with ``apb_pready_o`` low and completes normally in the first cycle after the release. From that cycle on every register holds its reset value and the block is idle with an empty queue.
+``rst_ni`` resets the whole block asynchronously. Its release is synchronized inside the block, and the block leaves reset in the second rising edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low and until that edge, ``apb_pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``irq_o`` and ``fault_o`` are low, so no port accepts or starts a transfer. An APB access that is started during this time, or is in its access phase when ``rst_ni`` falls, waits with ``apb_pready_o`` low and completes normally in the first cycle after the release. From that cycle on every register holds its reset value and the block is idle with an empty queue.
 
 Reset clears every register, counter, queue and the error log, and drops every outstanding AXI transaction without waiting for its data or response. Memories inside the block are not cleared, and nothing depends on their contents. Because a transaction dropped by the block may still be owed data or a response by the interconnect, the integration must follow one of two rules: the engine's interconnect port is reset together with the engine, or software first aborts the running layer (CTRL.ABORT), waits until STATUS.BUSY is 0, and only then asserts ``rst_ni``.
 
@@ -133,7 +133,7 @@ Registers
      - LAYER_CYCLES
      - RO
      - 0
-     - clock cycles of the last ended layer, from its descriptor read request to its end
+     - clock cycles of the last ended layer, from the cycle after STATUS.BUSY first reads 1 for it (two cycles before the ARVALID of its descriptor read) through its end cycle
    * - 0x024
      - CNT_LAYERS
      - RO
@@ -175,9 +175,9 @@ Registers
      - 0
      - the oldest entry of the error log, all zero when the log is empty
 
-Counters are 32 bits wide, wrap to zero, and are cleared only by reset.
+Bits not listed read 0, and writes to them are ignored. Counters are 32 bits wide, wrap to zero, and are cleared only by reset.
 
-STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort, from the cycle after the first cause of the abort is acted on until BUSY falls. After CTRL.ABORT it rises in the cycle after the access phase, and after an error response three cycles after its handshake.
+STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. CTRL.ABORT acts on a layer in every cycle in which STATUS.BUSY reads 1, from before its descriptor is read up to the cycle before its end. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort, from the cycle after the first cause of the abort is acted on until BUSY falls. After CTRL.ABORT it rises in the cycle after the access phase, and after an error response three cycles after its handshake.
 
 ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1, and it follows a change of either register by at most one cycle. IRQ_STATUS bits are set by events and cleared by writing 1. LAYER_DONE is set when a layer ends with code OK, LAYER_ERROR when a layer ends with any other code, CORRECTED when a tile is written after a CORRECTED, ROW_CHECK or COL_CHECK verdict, and LOG_OVERFLOW when an error-log entry is dropped.
 
@@ -188,7 +188,7 @@ A write to QUEUE_PUSH adds the written address to the tail of the queue. The add
 
 When no layer is running, the queue is not halted and not empty, the engine removes the head address and reads the 64-byte descriptor at it. It then validates the descriptor. A descriptor that fails validation ends the layer with code REJECTED at once, without any further memory access. A valid descriptor runs its layer to the end. A layer's first read of weights, parameters or activations is issued only after the previous layer has ended, which includes the last write response of its outputs.
 
-A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYCLES are written, the matching IRQ_STATUS bit and counter are updated, and BUSY falls. After any code other than OK the queue halts, and it stays halted until software writes CTRL.RESUME.
+A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYCLES are written and the matching IRQ_STATUS bit and counter are updated. A layer ends in the last cycle in which STATUS.BUSY reads 1. LAYER_STATUS, LAYER_CYCLES, IRQ_STATUS and the counters read their new values from the next cycle. After any code other than OK the queue halts, and it stays halted until software writes CTRL.RESUME.
 
 .. list-table::
    :header-rows: 1
@@ -221,7 +221,7 @@ A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYC
      - UNCORRECTABLE
      - a tile failed its checks twice, or a progress bound was passed
 
-LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error response of a layer is recorded, the first by the cycle of its handshake. A write error response can wait inside the block while read error responses arrive, but it is held only behind a read error of the same cycle, which is recorded in its place. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
+LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read, that is, when any beat of the descriptor read got an error response, or when CTRL.ABORT was acted on no later than the cycle after the handshake of the descriptor's last beat. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error response of a layer is recorded, the first by the cycle of its handshake. A write error response can wait inside the block while read error responses arrive, but it is held only behind a read error of the same cycle, which is recorded in its place. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
 
 CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes every address from the queue and does not affect a running layer. CTRL.RESUME clears HALTED. CTRL.FAULT_CLR sets ``fault_o`` low. Several bits may be written at once, and each takes effect.
 
@@ -522,6 +522,8 @@ Requests that meet
      - the removed address runs, the rest are removed
    * - CTRL.RESUME while not halted
      - ignored
+   * - CTRL.RESUME in the cycle a layer ends with a code other than OK
+     - ignored, the queue halts
    * - CTRL.FAULT_CLR in the cycle a layer ends UNCORRECTABLE
      - ``fault_o`` stays high
    * - LOG_POP of an empty log
@@ -560,7 +562,7 @@ Requests that meet
 AXI master
 ----------
 
-Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for local conflicts of at most 64 consecutive cycles. The engine reads only the descriptor, the parameter tables of the layer's k-groups, the weight blob and the words of the input pixels, so it never reads the gap between input rows or planes. A write address is issued only when all of its burst's data is ready, so WVALID follows AWVALID without waiting on the engine. A single upset of the control of the write channels neither adds, drops nor reshapes a burst or a beat, and AWVALID, AWLEN, WVALID and WLAST are held until their handshake. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
+Bursts are INCR with a beat of N bytes (``axsize`` = log2 N), at most 16 beats, and never cross a 4 KiB boundary. Reads use ARID 0 for descriptors, 1 for parameters, 2 for weights and 3 for activations, and writes use AWID 0. At most 8 read bursts and 8 write bursts are outstanding. Read data of different IDs may interleave and is accepted in any order the AXI rules allow. ``axi_rready_o`` and ``axi_bready_o`` are high whenever the block is out of reset, except for local conflicts of at most 64 consecutive cycles. The engine reads only the descriptor, the parameter tables of the layer's k-groups, the weight blob and the words of the input pixels, so it never reads the gap between input rows or planes. A write address is issued only when all of its burst's data is ready. WVALID is never high before the AWVALID of its burst, and it is high in every cycle after AWVALID first rises until the burst's last beat is taken. A single upset of the control of the write channels neither adds, drops nor reshapes a burst or a beat, and AWVALID, AWLEN, WVALID and WLAST are held until their handshake. Every write beat of a tile's output carries strobes for its live channels only. RRESP and BRESP of OKAY or EXOKAY are success, SLVERR and DECERR end the layer. The order of bursts between IDs and between reads and writes is free, except that a layer starts its reads only after the previous layer's last write response.
 
 Utilization
 -----------
