@@ -177,7 +177,7 @@ Registers
 
 Bits not listed read 0, and writes to them are ignored. Counters are 32 bits wide, wrap to zero, and are cleared only by reset.
 
-STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. CTRL.ABORT acts on a layer in every cycle in which STATUS.BUSY reads 1, from before its descriptor is read up to the cycle before its end. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort, from the cycle after the first cause of the abort is acted on until BUSY falls. After CTRL.ABORT it rises in the cycle after the access phase, and after an error response three cycles after its handshake.
+STATUS.BUSY is 1 from the cycle a descriptor address leaves the queue until the cycle its layer ends. CTRL.ABORT acts on a layer in every cycle in which STATUS.BUSY reads 1, from before its descriptor is read up to the cycle before its end, unless the layer is already ending through the clean abort. STATUS.HALTED is 1 while the queue is halted after a layer that ended with a code other than OK. STATUS.FAULT follows ``fault_o``. STATUS.ABORTING is 1 while a layer is ending through the clean abort, from the cycle after the first cause of the abort is acted on until BUSY falls. After CTRL.ABORT it rises in the cycle after the access phase, and after an error response three cycles after its handshake.
 
 ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1, and it follows a change of either register by at most one cycle. IRQ_STATUS bits are set by events and cleared by writing 1. LAYER_DONE is set when a layer ends with code OK, LAYER_ERROR when a layer ends with any other code, CORRECTED when a tile is written after a CORRECTED, ROW_CHECK or COL_CHECK verdict, and LOG_OVERFLOW when an error-log entry is dropped.
 
@@ -221,7 +221,7 @@ A layer ends with one of the codes below. At its end, LAYER_STATUS and LAYER_CYC
      - UNCORRECTABLE
      - a tile failed its checks twice, or a progress bound was passed
 
-LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read, that is, when any beat of the descriptor read got an error response, or when CTRL.ABORT was acted on no later than the cycle after the handshake of the descriptor's last beat. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error response of a layer is recorded, the first by the cycle of its handshake. A write error response can wait inside the block while read error responses arrive, but it is held only behind a read error of the same cycle, which is recorded in its place. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
+LAYER_STATUS bits 31:16 hold 0 when the layer ended before its descriptor was read, that is, when any beat of the descriptor read got an error response, or when CTRL.ABORT or another cause of the clean abort was acted on no later than the cycle after the handshake of the descriptor's last beat. For codes 2 to 5, LAYER_STATUS bits 10:8 give the client whose transfer failed (0 descriptor, 1 parameters, 2 weights, 3 activations, 4 output write) and ERR_ADDR the start address of that burst. Only the first error response of a layer is recorded, the first by the cycle of its handshake. A write error response can wait inside the block while read error responses arrive, but it is held only behind a read error of the same cycle, which is recorded in its place. For other codes bits 10:8 are 0 and ERR_ADDR keeps its previous value.
 
 CTRL.ABORT ends a running layer through the clean abort. CTRL.FLUSH removes every address from the queue and does not affect a running layer. CTRL.RESUME clears HALTED. CTRL.FAULT_CLR sets ``fault_o`` low. Several bits may be written at once, and each takes effect.
 
