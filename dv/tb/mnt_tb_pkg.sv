@@ -873,6 +873,10 @@ package mnt_tb_pkg;
     bit valid;
     string name;
 
+    // LAYER_STATUS gives layer ID 0 because the layer ended before its descriptor was read,
+    // set by a test once the layer has ended
+    bit no_id;
+
     // seen on the bus
     bit started;
     tb_time t_desc_valid;
@@ -2372,7 +2376,7 @@ package mnt_tb_pkg;
     endfunction
 
     // polls LAYER_STATUS for the layer's ID. A layer whose descriptor read failed is found by
-    // HALTED instead, because its ID is not known.
+    // HALTED instead, because its ID is not known, and a layer marked no_id by BUSY alone.
     task wait_end(mnt_layer l, output bit [31:0] lstat, output bit seen, input longint limit = 0);
       longint start, bound;
       bit [31:0] st;
@@ -2385,9 +2389,9 @@ package mnt_tb_pkg;
           seen = 1;
           return;
         end
-        if (l.err_seen && l.err_client == prm::CLIENT_DESC) begin
+        if (l.no_id || l.err_seen && l.err_client == prm::CLIENT_DESC) begin
           rd(REG_STATUS, st);
-          if (st[STATUS_HALTED] && !st[STATUS_BUSY]) begin
+          if ((st[STATUS_HALTED] || l.no_id) && !st[STATUS_BUSY]) begin
             rd(REG_LAYER_STATUS, lstat);
             seen = 1;
             return;
@@ -2451,7 +2455,10 @@ package mnt_tb_pkg;
       mnt_report::check(lstat[LSTAT_CODE_LSB+:LSTAT_CODE_W] == want, $sformatf(
                         "%s: code %s, expected %s", l.name, code_name(lstat[3:0]), code_name(want)
                         ));
-      if (!desc_err)
+      if (l.no_id)
+        mnt_report::check(lstat[31:LSTAT_LAYER_LSB] == 0, $sformatf(
+                          "%s: LAYER_STATUS layer ID %0d, expected 0", l.name, lstat[31:16]));
+      else if (!desc_err)
         mnt_report::check(lstat[31:LSTAT_LAYER_LSB] == l.cfg.layer_id, $sformatf(
                           "%s: LAYER_STATUS layer ID %0d", l.name, lstat[31:16]));
       if (want >= CODE_RD_SLVERR && want <= CODE_WR_DECERR) begin
@@ -3505,6 +3512,7 @@ package mnt_tb_pkg;
 `include "ext/upset_seq_tests.svh"
 `include "ext/upset_out_tests.svh"
 `include "ext/upset_wside_tests.svh"
+`include "ext/abort_start_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3561,6 +3569,7 @@ package mnt_tb_pkg;
         "meet_last_err": test_meet_last_err();
         "wrap": test_wrap();
         "edge_s2": test_edge_s2();
+        "abort_start", "abort_every": test_abort_start(test);
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
       report_verdicts();
