@@ -248,11 +248,13 @@
         want = aborted_ok ? CODE_ABORTED : CODE_OK;
         sweep_case(l, $sformatf("ended %s, expected %s", code_name(code), expected));
       end
-      if (code == CODE_ABORTED && sweep_desc_t == 0 && id != 0)
-        sweep_case(l, $sformatf(
-                   "ended before its descriptor was read, LAYER_STATUS layer ID %0d, expected 0", id
-                   ));
-      if (sweep_desc_t != 0 && (code != CODE_ABORTED || from_h > 0) && id != l.cfg.layer_id)
+      // an ABORT no later than the cycle after the descriptor's last beat counts as before the read
+      if (code == CODE_ABORTED && (sweep_last_t == 0 || from_h <= 1)) begin
+        if (id != 0)
+          sweep_case(l, $sformatf(
+                     "ended before its descriptor was read, LAYER_STATUS layer ID %0d, expected 0", id
+                     ));
+      end else if (id != l.cfg.layer_id)
         sweep_case(l, $sformatf("LAYER_STATUS layer ID %0d, expected %0d", id, l.cfg.layer_id));
       l.no_id = id == 0;
       finish_layer(l, want);
