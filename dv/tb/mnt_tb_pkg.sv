@@ -3505,6 +3505,7 @@ package mnt_tb_pkg;
 `include "ext/upset_seq_tests.svh"
 `include "ext/upset_out_tests.svh"
 `include "ext/upset_wside_tests.svh"
+`include "ext/abort_wreq_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3561,6 +3562,7 @@ package mnt_tb_pkg;
         "meet_last_err": test_meet_last_err();
         "wrap": test_wrap();
         "edge_s2": test_edge_s2();
+        "abort_wreq": test_abort_wreq();
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
       report_verdicts();
