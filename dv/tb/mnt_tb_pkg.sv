@@ -3513,6 +3513,7 @@ package mnt_tb_pkg;
 `include "ext/upset_out_tests.svh"
 `include "ext/upset_wside_tests.svh"
 `include "ext/abort_start_tests.svh"
+`include "ext/abort_wreq_tests.svh"
 
     task run(string test);
       mnt_model_test model;
@@ -3570,6 +3571,7 @@ package mnt_tb_pkg;
         "wrap": test_wrap();
         "edge_s2": test_edge_s2();
         "abort_start", "abort_every": test_abort_start(test);
+        "abort_wreq": test_abort_wreq();
         default: mnt_report::error($sformatf("unknown test %s", test));
       endcase
       report_verdicts();
