@@ -257,6 +257,7 @@ module mnt_cmd (
   wire fetch;
   wire reject;
   wire [DCFG_LAYER_W-1:0] layer_id;
+  wire abort_req;
   wire layer_end;
 
   // derived sizes for the tile loop
@@ -372,6 +373,7 @@ module mnt_cmd (
       .dma_cmd_err_client_i(dma_cmd_err_client_i),
       .dma_cmd_err_addr_i  (dma_cmd_err_addr_i),
       .dma_cmd_wd_reg_bad_i(dma_cmd_wd_reg_bad_i),
+      .abort_req_o         (abort_req),
       .abort_o             (cmd_abort_o),
       .end_o               (layer_end)
   );
@@ -398,6 +400,7 @@ module mnt_cmd (
       .rst_ni              (rst_ni),
       .start_i             (fetch_start),
       .start_addr_i        (queue_head_addr),
+      .abort_req_i         (abort_req),
       .abort_i             (cmd_abort_o),
       .end_i               (layer_end),
       .cmd_dma_rd_valid_o  (cmd_dma_rd_valid_o),

@@ -48,6 +48,7 @@ module mnt_cmd_csr (
     dma_cmd_err_client_i,
     dma_cmd_err_addr_i,
     dma_cmd_wd_reg_bad_i,
+    abort_req_o,
     abort_o,
     end_o
 );
@@ -126,6 +127,7 @@ module mnt_cmd_csr (
   input wire [ADDR_W-1:0] dma_cmd_err_addr_i;
   input wire dma_cmd_wd_reg_bad_i;
 
+  output wire abort_req_o;
   output wire abort_o;
   output wire end_o;
 
@@ -212,6 +214,11 @@ module mnt_cmd_csr (
   wire abort_fail = abort_open && sched_fail_i;
   wire abort_bus = abort_open && !sched_fail_i && dma_cmd_err_valid_i;
   wire abort_soft = abort_open && !sched_fail_i && !dma_cmd_err_valid_i && ctrl_abort;
+
+  // A source raised in the last check cycle of a descriptor holds back its start pulse, so that
+  // no unit sees a start together with the abort. The sources are taken ahead of abort_open to
+  // keep the layer end off the path into the configuration enables.
+  assign abort_req_o = sched_fail_i || dma_cmd_err_valid_i || ctrl_abort;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -3,6 +3,7 @@ module mnt_cmd_desc (
     rst_ni,
     start_i,
     start_addr_i,
+    abort_req_i,
     abort_i,
     end_i,
     cmd_dma_rd_valid_o,
@@ -92,6 +93,7 @@ module mnt_cmd_desc (
 
   input wire start_i;
   input wire [DESC_ADDR_W-1:0] start_addr_i;
+  input wire abort_req_i;
   input wire abort_i;
   input wire end_i;
 
@@ -174,7 +176,8 @@ module mnt_cmd_desc (
   wire beat_last = beat && dma_rd_last_i;
   wire check_done = (state_q == ST_CHECK) && (check_cnt_q == CHECK_LAST);
   wire desc_ok;
-  wire go = check_done && !abort_i && desc_ok;
+  // an abort raised in the last check cycle is taken in place of the start
+  wire go = check_done && !abort_i && !abort_req_i && desc_ok;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,7 +234,7 @@ module mnt_cmd_desc (
               layer_id_q <= f_layer;
             end
             if (check_done) begin
-              state_q <= (go || abort_i) ? ST_HOLD : ST_IDLE;
+              state_q <= (go || abort_i || abort_req_i) ? ST_HOLD : ST_IDLE;
             end
           end
           default: begin
