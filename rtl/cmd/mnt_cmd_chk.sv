@@ -334,6 +334,10 @@ module mnt_cmd_chk #(
   assert property (!cmd_layer_start_o |-> $stable(cfg_all));
   a_start_once :
   assert property (cmd_layer_start_o |-> !running_q);
+  a_start_not_end :
+  assert property (cmd_layer_start_o |-> !layer_end);
+  a_start_not_abort :
+  assert property (cmd_layer_start_o |-> !cmd_abort_o);
   a_abort_in_layer :
   assert property ($rose(cmd_abort_o) |-> $past(busy_q));
   a_end_in_layer :
