@@ -166,6 +166,8 @@ Layer control
 
 ``cmd_abort`` is a level. It rises when a layer must end early (bus error, software abort, uncorrectable tile) and falls in the cycle in which the layer ends. While it is high every unit issues no new request, drops its queued work, discards read data and reports idle once nothing it started is still in flight. A unit does not wait for read data under abort, because the DMA drops requests it has not issued and its own idle covers the bursts still on the bus. Every unit drives an ``*_idle`` level that is high when it holds no work of the current layer. The layer ends when every tile is written and every unit is idle, or, under abort, when every unit is idle.
 
+``cmd_layer_start`` never pulses in a cycle in which ``cmd_abort`` is high or the layer ends, so no unit has to order a start against an abort or an end. An abort raised in the last cycle of the descriptor's validation is taken in place of the start, and the layer then ends without a start pulse and without a new configuration.
+
 Progress bounds
 ~~~~~~~~~~~~~~~
 
