@@ -64,6 +64,103 @@ def port_delays(sdc, problems):
     return found
 
 
+def port_names(line):
+    """Port names of the get_ports lists of one SDC command."""
+    names = []
+    for group in re.findall(r"\[get_ports \{([^}]*)\}\]", line):
+        names += [name.replace("\\", "") for name in group.split()]
+    return names
+
+
+def port_environment(sdc, problems):
+    """Ports with a driver, a load and a transition limit, and the inputs cut by false paths."""
+    found = {"drive": set(), "load": {}, "limit": set(), "false": set()}
+    for line in commands(sdc):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "set_false_path":
+            start = re.search(r"-from\s+(\[get_ports \{[^}]*\}\])", line)
+            if start:
+                found["false"].update(port_names(start.group(1)))
+            continue
+        if words[0] not in ("set_driving_cell", "set_input_transition", "set_drive", "set_load",
+                            "set_max_transition"):
+            continue
+        names = port_names(line)
+        if not names:
+            # a limit on the design or a load on a net is no port's own
+            if words[0] in ("set_max_transition", "set_load") and "[get_ports" not in line:
+                continue
+            problems.append(f"unparsed port constraint: {line!r}")
+            continue
+        if words[0] == "set_load":
+            values = [word for word in words[1:] if re.fullmatch(r"[0-9.eE+-]+", word)]
+            try:
+                value = float(values[0])
+            except (IndexError, ValueError):
+                problems.append(f"unparsed load: {line!r}")
+                continue
+            for name in names:
+                found["load"][name] = found["load"].get(name, 0.0) + value
+        elif words[0] == "set_max_transition":
+            found["limit"].update(names)
+        else:
+            found["drive"].update(names)
+    return found
+
+
+def report_sections(text):
+    """Sections of a flow report by their title line, each under a rule of equal signs."""
+    sections = {}
+    parts = re.split(r"^=+\n", text, flags=re.M)
+    for part in parts[1:]:
+        lines = part.split("\n")
+        if len(lines) < 2 or not re.fullmatch(r"-+", lines[1].strip()):
+            continue
+        sections[lines[0].strip()] = "\n".join(lines[2:])
+    return sections
+
+
+def limit_violations(body, problems):
+    """Pins of a violator listing by kind of limit, with their slack."""
+    found = {"slew": [], "capacitance": [], "fanout": []}
+    kind = None
+    for line in body.splitlines():
+        text = line.strip()
+        if not text or re.fullmatch(r"-+", text) or text.startswith("Pin "):
+            continue
+        heading = re.fullmatch(r"max (slew|transition|capacitance|fanout)", text)
+        if heading:
+            kind = "slew" if heading.group(1) == "transition" else heading.group(1)
+            continue
+        row = re.fullmatch(r"(\S+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \((VIOLATED|MET)\)",
+                           text)
+        if row and kind:
+            found[kind].append((row.group(1), float(row.group(4))))
+        else:
+            problems.append(f"unparsed line in the limit violators: {text!r}")
+    return found
+
+
+def boundary_pins(netlist, top, ports):
+    """Pins of the top's cells that sit on a port's net."""
+    match = re.search(r"^module\s+" + re.escape(top) + r"\s*\(.*?\);(.*?)^endmodule", netlist,
+                      re.S | re.M)
+    pins = set()
+    if not match:
+        return pins
+    for statement in match.group(1).split(";"):
+        cell = re.match(r"\s*(\w+)\s+(\\\S+|\w+)\s*\((.*)\)\s*$", statement, re.S)
+        if not cell or cell.group(1) in ("input", "output", "wire", "assign"):
+            continue
+        instance = cell.group(2).lstrip("\\")
+        for pin, net in re.findall(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)", cell.group(3)):
+            if net.replace("\\", "") in ports:
+                pins.add(f"{instance}/{pin}")
+    return pins
+
+
 def exceptions_with_reasons(sdc_text, problems):
     """Count the exceptions of the source SDC, each of which must follow a comment."""
     count = 0
@@ -153,6 +250,72 @@ def main():
                     problems.append(f"{len(missing)} ports without a {kind} delay, such as {missing[0]}")
             row["ports"] = len(ports)
 
+            # driver, load and transition limit at the ports
+            environment = port_environment(sdc, problems)
+            inputs = sorted(port for port, kind in ports.items()
+                            if kind == "input" and port != "clk_i" and port not in environment["false"])
+            outputs = sorted(port for port, kind in ports.items() if kind == "output")
+            missing = [port for port in inputs if port not in environment["drive"]]
+            row["inputs_without_driver"] = len(missing)
+            if missing:
+                problems.append(f"{len(missing)} data inputs without a driving cell or transition, "
+                                f"such as {missing[0]}")
+            missing = [port for port in outputs if environment["load"].get(port, 0.0) <= 0.0]
+            row["outputs_without_load"] = len(missing)
+            if missing:
+                problems.append(f"{len(missing)} outputs without a load, such as {missing[0]}")
+            missing = [port for port in outputs if port not in environment["limit"]]
+            row["outputs_without_transition_limit"] = len(missing)
+            if missing:
+                problems.append(f"{len(missing)} outputs without a transition limit, "
+                                f"such as {missing[0]}")
+
+    # transition, capacitance and fanout limits, from the final report
+    text = read(os.path.join(reports, "6_finish.rpt"), problems)
+    if text is not None:
+        sections = report_sections(text)
+        listing = sections.get("finish report_check_types -max_slew -max_cap -max_fanout -violators")
+        if listing is None:
+            problems.append("6_finish.rpt has no listing of limit violators")
+        else:
+            violators = limit_violations(listing, problems)
+            boundary = set()
+            if netlist is not None and ports:
+                boundary = set(ports) | boundary_pins(netlist, "mnt_top", set(ports))
+            for kind, count_title, count_text in (
+                    ("slew", "max_slew_violation_count", "max slew violation count"),
+                    ("capacitance", "max_cap_violation_count", "max cap violation count"),
+                    ("fanout", "max_fanout_violation_count", "max fanout violation count")):
+                body = sections.get(f"finish {count_title}")
+                count = re.fullmatch(re.escape(count_text) + r" (\d+)", (body or "").strip())
+                if not count:
+                    problems.append(f"6_finish.rpt has no {count_text}")
+                    continue
+                count = max(int(count.group(1)), len(violators[kind]))
+                at_ports = [pin for pin, _ in violators[kind] if pin in boundary]
+                row[f"{kind}_violations"] = count
+                row[f"{kind}_violations_at_ports"] = len(at_ports)
+                if count:
+                    worst = min(violators[kind], key=lambda item: item[1]) if violators[kind] else None
+                    example = f", worst {worst[0]} by {-worst[1]:g}" if worst else ""
+                    problems.append(f"{count} max {kind} violations, {len(at_ports)} at ports{example}")
+            for kind, title in (("slew", "max_slew"), ("capacitance", "max_capacitance"),
+                                ("fanout", "max_fanout")):
+                try:
+                    limit = float(sections[f"finish {title}_check_limit"].strip())
+                    slack = float(sections[f"finish {title}_check_slack"].strip())
+                except (KeyError, ValueError):
+                    problems.append(f"6_finish.rpt has no {title.replace('_', ' ')} limit and slack")
+                    continue
+                # the ASAP7 libraries give no fanout limit, so none is a finding only for the others
+                if limit >= 1e29:
+                    row[f"{kind}_limit"] = "none"
+                    if kind != "fanout":
+                        problems.append(f"no {kind} limit in the final timing")
+                else:
+                    row[f"{kind}_limit"] = limit
+                    row[f"{kind}_slack"] = slack
+
     # exceptions with their reasons, and none but those of the source
     text = read(source_sdc, problems)
     if text is not None and sdc is not None:
@@ -176,7 +339,9 @@ def main():
     with open(os.path.join(os.path.dirname(os.path.abspath(synth_log)), "check.json"), "w") as handle:
         json.dump(row, handle, indent=1)
     for key in ("synth_cells", "cells", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "drc",
-                "unrouted", "ports", "exceptions"):
+                "unrouted", "ports", "exceptions", "slew_limit", "slew_slack", "slew_violations",
+                "capacitance_limit", "capacitance_slack", "capacitance_violations", "fanout_limit",
+                "fanout_slack", "fanout_violations"):
         if key in row:
             print(f"{name}: {key} {row[key]}")
     for problem in problems:
