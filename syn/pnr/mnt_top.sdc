@@ -24,6 +24,14 @@ set_input_delay -clock clk -min $io_min {*}$reference $data_inputs
 set_output_delay -clock clk -max $io_max {*}$reference [all_outputs]
 set_output_delay -clock clk -min $io_min {*}$reference [all_outputs]
 
+# system side of the ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y -input_transition_rise 50 \
+  -input_transition_fall 50 $data_inputs
+set_load -pin_load 2.0 [all_outputs]
+set_load -wire_load 4.0 [all_outputs]
+# the libraries put no transition limit on a port, so the outputs get the 320 ps of a cell input
+set_max_transition 320 [all_outputs]
+
 # rst_ni reaches only the clear pins of the two synchronizer flops, which take it asynchronously
 # and release it two edges later, so its own edge has no timing to meet. The synchronized reset
 # behind them is timed at every flop for recovery and removal.
