@@ -157,14 +157,14 @@ Modules are prefixed ``mnt_``. A signal between units is named ``<source>_<desti
 Unit interfaces
 ---------------
 
-A cycle number below names the clock cycle in which a value is presented on a port. The value is captured at the rising edge that ends that cycle. A valid/ready pair transfers in every cycle in which both are high, and a valid that has risen is held with its payload until the transfer.
+A cycle number below names the clock cycle in which a value is presented on a port. The value is captured at the rising edge that ends that cycle. A valid/ready pair transfers in every cycle in which both are high, and a valid that has risen is held with its payload until the transfer, except at the ports that ``cmd_abort`` releases (see Layer control).
 
 Layer control
 ~~~~~~~~~~~~~
 
 ``mnt_cmd`` drives the layer configuration (``cmd_cfg_*``) from a validated descriptor. It is stable from the cycle in which ``cmd_layer_start`` pulses until the next pulse. ``cmd_cfg_r`` is the kernel size R (1, 3, 5 or 7), ``cmd_cfg_cg`` and ``cmd_cfg_kg`` are ``ceil(C/N)`` and ``ceil(K/N)``, ``cmd_cfg_passes`` is P and ``cmd_cfg_tiles`` is the number of tiles per k-group, ``ceil(H_out · W_out / 8N)``.
 
-``cmd_abort`` is a level. It rises when a layer must end early (bus error, software abort, uncorrectable tile) and falls in the cycle in which the layer ends. While it is high every unit issues no new request, drops its queued work, discards read data and reports idle once nothing it started is still in flight. A unit does not wait for read data under abort, because the DMA drops requests it has not issued and its own idle covers the bursts still on the bus. Every unit drives an ``*_idle`` level that is high when it holds no work of the current layer. The layer ends when every tile is written and every unit is idle, or, under abort, when every unit is idle.
+``cmd_abort`` is a level. It rises when a layer must end early (bus error, software abort, uncorrectable tile) and falls in the cycle in which the layer ends. While it is high every unit issues no new request, drops its queued work, discards read data and reports idle once nothing it started is still in flight. A unit does not wait for read data under abort, because the DMA drops requests it has not issued and its own idle covers the bursts still on the bus. A receiver that takes and drops every request while ``cmd_abort`` is high lets its sender withdraw or change a waiting request from the abort's first cycle on. These are the DMA's read and write request ports, the output stage's parameter load and drain ports and the accumulator's row reference port. The weight loader withdraws its DMA request in that cycle, and the write beats on ``out_dma_wd`` are still held, because the DMA pulls the beats of issued bursts under abort. Every unit drives an ``*_idle`` level that is high when it holds no work of the current layer. The layer ends when every tile is written and every unit is idle, or, under abort, when every unit is idle.
 
 Progress bounds
 ~~~~~~~~~~~~~~~

@@ -90,11 +90,12 @@ module mnt_acc_chk #(
   a_vrd_take :
   assert property (p_vrd_take);
 
-  // row reference handshake from the row checker
+  // row reference handshake from the row checker, which may withdraw a waiting reference once
+  // the abort is high, because every reference is then taken and dropped
   property p_ref_hold;
     @(posedge clk_i) disable iff (!checking)
     rck_acc_valid_i && !acc_rck_ready_o && !cmd_abort_i |=>
-        rck_acc_valid_i && $stable(
+        cmd_abort_i || rck_acc_valid_i && $stable(
         rck_acc_bank_i
     ) && $stable(
         rck_acc_ref_i

@@ -252,11 +252,13 @@ module mnt_dma_chk #(
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_bvalid_i |-> wr_out > 0);
 
-  // client handshakes
+  // client handshakes, where a request that waits may be withdrawn once the abort is high,
+  // because the dma then takes and drops every request. Beats of issued write bursts are still
+  // pulled under abort and get no such exception.
   for (genvar c = 0; c < 4; c++) begin : g_client
     a_rd_req_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid[c] && !rd_req_ready[c]
-        |=> rd_req_valid[c] && $stable(
+        |=> cmd_abort_i || rd_req_valid[c] && $stable(
         {rd_req_addr[c*32+:32], rd_req_len[c*4+:4]}
     ));
     a_rd_req_aligned :
@@ -265,7 +267,7 @@ module mnt_dma_chk #(
   end
   a_wr_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_dma_wr_valid_i && !dma_out_wr_ready_o
-      |=> out_dma_wr_valid_i && $stable(
+      |=> cmd_abort_i || out_dma_wr_valid_i && $stable(
       {out_dma_wr_addr_i, out_dma_wr_len_i}
   ));
   a_wr_req_aligned :

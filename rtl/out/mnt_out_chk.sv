@@ -544,16 +544,18 @@ module mnt_out_chk #(
   a_param_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) param_final && live |=> param_complete);
 
-  // handshake stability
+  // handshake stability. A load or drain that waits may be withdrawn once the abort is high,
+  // because the stage then takes and drops both. Its own requests to the dma are held.
   a_param_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_out_param_valid_i && !out_cmd_param_ready_o |=>
-      cmd_out_param_valid_i && $stable(
+      cmd_abort_i || cmd_out_param_valid_i && $stable(
       cmd_out_param_kgroup_i
   ));
   a_drain_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_out_drain_valid_i && !out_cmd_drain_ready_o |=> cmd_out_drain_valid_i && $stable(
+      cmd_out_drain_valid_i && !out_cmd_drain_ready_o |=>
+      cmd_abort_i || cmd_out_drain_valid_i && $stable(
       {cmd_out_drain_bank_i, cmd_out_drain_kgroup_i, cmd_out_drain_oy_i, cmd_out_drain_ox_i,
        cmd_out_drain_pixels_i}
   ));
