@@ -92,7 +92,8 @@ module fv_dma_rd (
   wire [1:0] ar_client = arid[1:0];
   wire [1:0] r_client = axi_rid_i[1:0];
 
-  // clients hold a request until it is taken, with a beat-aligned address
+  // clients hold a request until it is taken, with a beat-aligned address, and may withdraw or
+  // change a waiting request once the abort is high
   logic [3:0] req_valid_q;
   logic [4*32-1:0] req_addr_q;
   logic [4*4-1:0] req_len_q;
@@ -106,7 +107,7 @@ module fv_dma_rd (
 
   for (genvar c = 0; c < 4; c++) begin : g_client_rules
     always_comb begin
-      if (!init_q && req_valid_q[c] && !req_hs_q[c]) begin
+      if (!init_q && !abort_i && req_valid_q[c] && !req_hs_q[c]) begin
         assume (req_valid_i[c]);
         assume (req_addr_i[c*32+:32] == req_addr_q[c*32+:32]);
         assume (req_len_i[c*4+:4] == req_len_q[c*4+:4]);

@@ -174,13 +174,14 @@ module fv_dma_wr (
     end
   end
 
-  // output stage: requests and beats held until taken, every owed beat offered and no other,
-  // abort falls only once the unit and the client are idle
+  // output stage: requests and beats held until taken, a waiting request withdrawn or changed
+  // at will once the abort is high, every owed beat offered and no other, abort falls only once
+  // the unit and the client are idle
   always_comb begin
     assume (req_addr_i[2:0] == 3'b000);
     assume (wd_valid_i == (client_owed_q != 0));
     if (!init_q) begin
-      if (req_valid_q && !req_hs_q) begin
+      if (!abort_i && req_valid_q && !req_hs_q) begin
         assume (req_valid_i && req_addr_i == req_addr_q && req_len_i == req_len_q);
       end
       if (wd_valid_q && !wd_hs_q) begin

@@ -93,14 +93,18 @@ module sim_dma_rd;
     return {addr[31:3], 3'b000};
   endfunction
 
-  // clients
+  // clients, which now and then withdraw a waiting request once the abort is high
   int req_weight;
+  logic [3:0] req_offer;
+  logic [3:0] req_withdraw;
+  assign req_valid = req_offer & ~({4{abort}} & req_withdraw);
   always_ff @(posedge clk) begin
+    req_withdraw <= 4'($urandom);
     for (int c = 0; c < 4; c++) begin
       if (!rst_n) begin
-        req_valid[c] <= 1'b0;
-      end else if (!req_valid[c] || req_ready[c]) begin
-        req_valid[c] <= $urandom_range(99) < req_weight;
+        req_offer[c] <= 1'b0;
+      end else if (!req_offer[c] || req_ready[c]) begin
+        req_offer[c] <= $urandom_range(99) < req_weight;
         req_addr[c] <= pick_addr();
         req_len[c] <= $urandom_range(15);
       end

@@ -122,14 +122,18 @@ module sim_dma_wr;
   endfunction
 
   // output stage: a request only with room for its beats, and every owed beat offered, also
-  // under abort, where requests stop once the abort is to be released
+  // under abort, where requests stop once the abort is to be released. A waiting request is now
+  // and then withdrawn once the abort is high.
   int req_weight;
+  logic req_offer;
+  logic req_withdraw;
+  assign req_valid = req_offer && !(abort && req_withdraw);
   int beats_owed;
   int abort_left;
   int request_beats[$];
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid <= 1'b0;
+      req_offer <= 1'b0;
       wd_valid <= 1'b0;
       beats_owed <= 0;
       request_beats = {};
@@ -147,8 +151,9 @@ module sim_dma_wr;
         request_beats[0]--;
         if (request_beats[0] == 0) void'(request_beats.pop_front());
       end
-      if (!req_valid || req_ready) begin
-        req_valid <= $urandom_range(99) < req_weight && owed + int'(len) + 1 <= CLIENT_BEATS &&
+      req_withdraw <= 1'($urandom);
+      if (!req_offer || req_ready) begin
+        req_offer <= $urandom_range(99) < req_weight && owed + int'(len) + 1 <= CLIENT_BEATS &&
             !(abort && abort_left == 0);
         req_addr <= pick_addr();
         req_len <= len;
@@ -201,14 +206,16 @@ module sim_dma_wr;
       abort <= 1'b0;
       abort_left <= 0;
     end else if (!abort) begin
-      // an abort is raised most often while a buffered burst waits for its address
-      if ($urandom_range(1499) == 0 || (awvalid && !awready && $urandom_range(99) == 0)) begin
+      // an abort is raised most often while a buffered burst waits for its address or a request
+      // waits at the port
+      if ($urandom_range(1499) == 0 || (awvalid && !awready && $urandom_range(99) == 0) ||
+          (req_valid && !req_ready && $urandom_range(9) == 0)) begin
         abort <= 1'b1;
         abort_left <= $urandom_range(40);
       end
     end else if (abort_left != 0) begin
       abort_left <= abort_left - 1;
-    end else if (idle && beats_owed == 0 && !req_valid) begin
+    end else if (idle && beats_owed == 0 && !req_offer) begin
       abort <= 1'b0;
     end
   end
