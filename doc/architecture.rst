@@ -500,7 +500,7 @@ An array of 32 words and over 4,096 bits in ``mnt_ram_1r1w`` is built from faker
 Measured results
 ----------------
 
-The figures below were measured by the make target named with each. The synthesis and layout figures were taken on the RTL before the parity of each write request was formed in the write buffer instead of the DMA, the last change to the design, which adds one bit to each request queue entry and moves the parity tree of write requests out of the counted DMA module. Utilization uses the testbench memory with a fixed latency of 100 cycles for read data and write responses and no backpressure, at N = 32.
+The figures below were measured by the make target named with each, on this version of the RTL and constraints. Utilization uses the testbench memory with a fixed latency of 100 cycles for read data and write responses and no backpressure, at N = 32.
 
 .. list-table::
    :header-rows: 1
@@ -526,23 +526,23 @@ The figures below were measured by the make target named with each. The synthesi
      - ≤ 48
      - ``make test``, the verdict-latency monitor in every top-level test
    * - synthesized cells, N = 32 and N = 8
-     - 645,472 and 281,167
+     - 644,371 and 281,218
      - 
      - ``make synth``
    * - timing at 2.5 ns, slow corner, whole block
-     - met by 19 ps (N = 32) and 3 ps (N = 8) by the synthesis layout estimate
+     - met by 62 ps at N = 32, missed by 17 ps at N = 8, by the synthesis layout estimate
      - met
-     - ``make synth``
+     - ``make synth``, missed at N = 8
    * - check and duplicated logic, N = 32
-     - 18.3 % of cells (118,417 of 645,472)
+     - 18.2 % of cells (117,261 of 644,371)
      - ≤ 8 %
      - ``make synth``, missed
    * - mandated checks alone, N = 32 (table below)
-     - 10.5 % of cells (67,629 of 645,472)
+     - 10.3 % of cells (66,546 of 644,371)
      - ≤ 8 %
      - ``make synth``, missed
    * - layout of the whole block at N = 8, WC and BC
-     - every net routed, no router DRC violation, setup slack +303.3 ps (WC) and +658.3 ps (BC), hold slack +46.4 ps (WC) and +11.4 ps (BC)
+     - every net routed, no router DRC violation, setup slack +277.9 ps (WC) and +650.7 ps (BC), hold slack +57.8 ps (WC) and +13.6 ps (BC), no transition or capacitance violation
      - routed, no DRC violation, no negative slack
      - ``make pnr-top N=8``
    * - layout of the whole block at N = 32
@@ -558,7 +558,7 @@ The figures below were measured by the make target named with each. The synthesi
      - none set
      - ``make faultsim-lane``
 
-The structures that the requirements mandate take 10.5 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
+The structures that the requirements mandate take 10.3 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
 
 .. list-table::
    :header-rows: 1
@@ -573,28 +573,28 @@ The structures that the requirements mandate take 10.5 % of the cells on their o
      - 2.12 %
    * - checksum lane of the accumulator
      - one of the 33 ``mnt_acc_lane``
-     - 533
+     - 526
      - 0.08 %
    * - row checker, 32 lanes
      - ``mnt_rck``
-     - 15,395
-     - 2.39 %
+     - 15,367
+     - 2.38 %
    * - row and column syndromes, two copies
      - ``mnt_acc_syn`` (2)
-     - 30,175
-     - 4.67 %
+     - 29,151
+     - 4.52 %
    * - input sums
      - ``mnt_act_isum``
-     - 6,795
+     - 6,767
      - 1.05 %
    * - the two checksum filter builders
      - ``mnt_wgt_filt_tree``, ``mnt_wgt_filt_chain``
-     - 1,040
+     - 1,044
      - 0.16 %
    * - total
      -
-     - 67,629
-     - 10.48 %
+     - 66,546
+     - 10.33 %
 
 The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. A listed module inside another listed module is counted at its own share, and a listed module that synthesis does not keep under ``mnt_top``, for example because its outputs drive nothing, fails the count. The parity and compare logic of the command processor and the request parity checks of the DMA sit in modules of their own and are counted. The parity that the write buffer forms for each write request is not in a module of its own and is not counted.
 
