@@ -5,6 +5,7 @@
     string addr_what[$];
     bit [31:0] pburst_addr[$];
     int pburst_len[$];
+    int wreq_held;
 
     function void wreq_clear(mnt_layer l);
       wreq_layer = l;
@@ -13,6 +14,7 @@
       addr_what.delete();
       pburst_addr.delete();
       pburst_len.delete();
+      wreq_held = 0;
     endfunction
 
     task wreq_watch();
@@ -46,6 +48,9 @@
         end
         ar_held = axi_vif.arvalid === 1'b1 && axi_vif.arready !== 1'b1;
         aw_held = axi_vif.awvalid === 1'b1 && axi_vif.awready !== 1'b1;
+
+        // weight request waiting inside the block, counted for the log only
+        if (tb.dut.wgt_dma_rd_valid === 1'b1 && tb.dut.dma_wgt_rd_ready === 1'b0) wreq_held++;
       end
     endtask
 
@@ -100,6 +105,13 @@
       return a > b ? a - b : b - a;
     endfunction
 
+    // The round-robin pointer and the weight slot ring carry over from one layer to the next,
+    // so every run starts from reset to give each copy the timing of the reference run.
+    task wreq_reset();
+      reset();
+      wr(REG_IRQ_ENABLE, irq_enable);
+    endtask
+
     // requests 0 sweeps every weight request of the layer
     task wreq_sweep(mnt_layer_cfg shape, int requests, bit decerr);
       mnt_layer l;
@@ -112,6 +124,7 @@
       string what, near;
 
       // reference run without a cause
+      wreq_reset();
       l = cov_twin(shape, meet_index++);
       mnt_report::note({"reference ", l.cfg.str()});
       meet_clear();
@@ -127,6 +140,8 @@
       foreach (rel[i]) what = {what, $sformatf(" %0d", rel[i])};
       mnt_report::note($sformatf("%s: weight requests in cycles%s after the descriptor handshake",
                                  l.name, what));
+      mnt_report::note($sformatf("%s: weight request held inside the block for %0d cycles",
+                                 l.name, wreq_held));
       if (requests == 0) requests = rel.size();
       mnt_report::check(requests > 0 && rel.size() >= requests, $sformatf(
                         "%s: %0d weight requests, the sweep needs %0d", l.name, rel.size(),
@@ -158,6 +173,7 @@
           near = {near, $sformatf(", %0d from weight request %0d (cycle %0d)", cause - rel[r], r,
                                   rel[r])};
         if (near == "") continue;
+        wreq_reset();
         l = cov_twin(shape, meet_index++);
         meet_clear();
         wreq_clear(l);
@@ -194,6 +210,7 @@
         nearest = 0;
         foreach (rel[j])
         if (wreq_distance(acted, rel[j]) < wreq_distance(acted, rel[nearest])) nearest = j;
+        wreq_reset();
         l = cov_twin(shape, meet_index++);
         a = l.cfg.param_base + pbeat_off[i];
         range = new(a, a + n, 0, RESP_DECERR);
@@ -225,8 +242,30 @@
                         last - 2));
     endtask
 
+    // 3x3 layer of 10 x 10 pixels at N = 8 with fixed page offsets. The placement was chosen by
+    // trial so that the third weight request waits inside the block after a reset, which most
+    // random placements do not give.
+    function mnt_layer_cfg wreq_held_shape();
+      mnt_layer_cfg shape;
+      bit [31:0] page;
+      shape = new_cfg();
+      shape.set_conv(16, 16, 3, 1, 1, 10, 10);
+      shape.layer_id = new_id();
+      page = alloc.take(5 * 4096, 4096, rng);
+      shape.in_plane = 80;
+      shape.in_row = 168;
+      shape.out_plane = 800;
+      shape.out_row = 80;
+      shape.desc_addr = page + 32'h0080;
+      shape.in_base = page + 32'h0e28;
+      shape.wgt_base = page + 32'h2440;
+      shape.param_base = page + 32'h3bd0;
+      shape.out_base = page + 32'h48a0;
+      return shape;
+    endfunction
+
     task test_abort_wreq();
-      mnt_layer_cfg shape, wide;
+      mnt_layer_cfg shape, wide, held;
       meet_start();
       axi.timing.rlat_min = 6;
       axi.timing.rlat_max = 6;
@@ -237,18 +276,21 @@
         wreq_watch();
       join_none
 
-      // every weight request at N = 8, the first four at N = 32, where K = 160 only aborts. Both
-      // shapes are placed first, so that their addresses do not depend on the runs.
+      // every weight request of the 6 x 10 layer at N = 8 and the first four of the 10 x 10
+      // one, the first four at N = 32, where K = 160 only aborts. Every shape is placed first,
+      // so that its addresses do not depend on the runs.
       shape = new_cfg();
       if (n == 8) shape.set_conv(16, 16, 3, 1, 1, 6, 10);
       else shape.set_conv(32, 64, 1, 1, 0, 25, 5);
       place(shape);
+      if (n == 8) held = wreq_held_shape();
       if (n == 32) begin
         wide = new_cfg();
         wide.set_conv(32, 160, 1, 1, 0, 25, 5);
         place(wide);
       end
       wreq_sweep(shape, n == 8 ? 0 : 4, 1);
+      if (n == 8) wreq_sweep(held, 4, 1);
       if (n == 32) wreq_sweep(wide, 4, 0);
 
       wreq_clear(null);
