@@ -6,6 +6,7 @@
     bit [31:0] pburst_addr[$];
     int pburst_len[$];
     int wreq_held;
+    int wreq_held_runs;
 
     function void wreq_clear(mnt_layer l);
       wreq_layer = l;
@@ -142,6 +143,7 @@
                                  l.name, what));
       mnt_report::note($sformatf("%s: weight request held inside the block for %0d cycles",
                                  l.name, wreq_held));
+      if (wreq_held > 0) wreq_held_runs++;
       if (requests == 0) requests = rel.size();
       mnt_report::check(requests > 0 && rel.size() >= requests, $sformatf(
                         "%s: %0d weight requests, the sweep needs %0d", l.name, rel.size(),
@@ -292,6 +294,11 @@
       wreq_sweep(shape, n == 8 ? 0 : 4, 1);
       if (n == 8) wreq_sweep(held, 4, 1);
       if (n == 32) wreq_sweep(wide, 4, 0);
+
+      // the case exists only where a request waits inside the block, which a change of timing or
+      // placement can lose without any other check noticing
+      mnt_report::check(wreq_held_runs > 0,
+                        "no reference run held a weight request inside the block");
 
       wreq_clear(null);
       end_checks();
