@@ -112,6 +112,7 @@ This version is not released. The output path is now checked, but a flip of a be
 - Two upsets in one tile, one in a data accumulator and one of the same value in the checksum lane at the same pixel, leave a single row syndrome and pass the drain re-check, so the tile is written as ROW_CHECK with a wrong value. The requirement covers two corrupted data values, which are always flagged.
 - A lost input-sum pulse is flagged on its own pass and can also flag the passes whose sums arrived before its deadline, so more tiles than needed are retried. No wrong data is written.
 - In `upset_cfg_n32` (known) a flip of W_IN from 20 to 52 is caught by the configuration parity, but before the abort the feeder reads scratchpad words that were never written. In the four-state simulator their unknown values reach the array's fault output, the array never reports idle and the layer does not end. The same test with every register and memory started from random two-state values (`upset_cfg_n32_rs`) passes, W_IN flip included, so the hang is shown only for unknown values, which silicon does not hold.
+- The DECERR sweep of `abort_wreq` acts on its errors before the weight requests that wait inside the block, so only CTRL.ABORT meets a waiting request there. At N = 8 the wait depends on a fixed placement of the 10 × 10 layer, and the test fails if no request waits.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time, and the scheduler proof closes its induction at step 3 of 4.
 - The formal fault list (`make formal-faults`, outside CI) holds entries of the DMA whose text is no longer in the RTL, so that target stops on them.
 - The whole block is laid out at N = 8 only. The N = 32 build, the product, missed after two attempts on the RTL before the output-path checks: with a macro halo of 2 µm detailed routing stopped with 4,878 violations and unrouted nets after 41 minutes (setup slack +188.7 ps at WC after global routing), and with 10 µm with 7,400. Nearly all violations lie on M4 at the pin edge of 40 of the 66 accumulator register-file macros, whose 212 pins sit 0.144 µm apart on one edge. A macro placement file that keeps those edges clear has not been tried. No KLayout DRC or LVS is run.
