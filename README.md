@@ -61,7 +61,7 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 | `make formal` | proofs with SymbiYosys of the descriptor queue, the error log, the DMA, the tile scheduler with its progress bounds and the verdict logic, and the same properties as SVA in the simulator |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied to a copy of the RTL, against the test that must catch it |
 | `make faultsim-sample` | the stuck-at fault simulation flow on a fixed sample of 384 faults, failing below 99 % |
-| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`99.17 % (239 of 241), 95 % lower bound 97.03 %=0` for the whole list, about 8 CPU hours), then the cross-check |
+| `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 8 CPU hours), then the cross-check |
 | `make faultsim-crosscheck` | a few faults of the array simulated by kyupy's own simulator and by the fault loop, compared on every array output in every cycle of the first 600 (`FAULTSIM_RUN` names the finished run, default `full`) |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
 | `make pnr-top N=8` | the whole block at N = 8 synthesized with the units kept, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners from one config and one SDC, its reports checked and its routed netlist proved equal to its RTL (`N=32` for the product) |
@@ -81,7 +81,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 3×3 stride 2, C = K = 64, 28×28 from 56×56 | 85.3 % | ≥ 80 % | `test` (`top_util_3x3s2_n32`) |
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
 | Worst verdict latency after a tile's last accumulation | 23 cycles | ≤ 48 | `test` (every top-level test) |
-| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.77 % (12,854 of 12,883) in a sample of 20,000 of 303,810 faults, 95 % lower bound 99.68 %; the CI sample of 384: 99.17 % (239 of 241), 95 % lower bound 97.03 % | ≥ 99 % | `faultsim`, `faultsim-sample` |
+| Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.77 % (12,854 of 12,883) in a sample of 20,000 of 303,810 faults, 95 % lower bound 99.68 %; the CI sample of 384: 99.58 % (237 of 238), 95 % lower bound 97.66 % | ≥ 99 % | `faultsim`, `faultsim-sample` |
 | Stuck-at faults of one requantization lane with its check that change a byte and are flagged, modulus 15 | 99.30 % at the first wrong byte and 95.52 % at every wrong byte (30,608 of 32,042), none never flagged, over 3,000 operand sets | none set | `faultsim-lane` |
 | Check and duplicated logic, N = 32 | 18.2 % of cells (117,261 of 644,371) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 644,371 and 281,218 | | `synth` |
