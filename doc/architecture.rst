@@ -381,7 +381,7 @@ A beat that fails its W register check while it is presented may already have wr
 Output checks
 ~~~~~~~~~~~~~
 
-Every value that leaves the drain re-check is checked again on its way to the write buffer, with residue codes carried beside the datapath. A code is the residue modulo m = 2^K − 1 with K = ``OUT_RES_K`` from the parameter file, 4 in this version (m = 15), and 2 or 8 are allowed. Because K divides 16, the weights 2^16, 2^32 and 2^64 are all 1 modulo m. The residue of a 32-bit or 64-bit word is therefore the sum of its K-bit chunks, the sign bit of a two's-complement value weighs −1, and multiplying by 2^sh rotates a residue by sh mod K. ``mnt_out_residue`` adds the chunks in 3:2 levels whose carry out of the top bit wraps to bit 0 and ends with one K-bit addition with end-around carry. A single wrong bit changes a value by a power of two, which is never a multiple of m, so every single-bit error of a checked register is seen. K = 4 was chosen by the stuck-at coverage of one lane with its check (``mnt_out_qlane``), given under Stuck-at faults. It is the smallest K at which no fault of the lane was left that writes wrong bytes and is never flagged, and K = 8 costs 711 more cells per lane for a small gain.
+Every value that leaves the drain re-check is checked again on its way to the write buffer, with residue codes carried beside the datapath. A code is the residue modulo m = 2^K − 1 with K = ``OUT_RES_K`` from the parameter file, 4 in this version (m = 15), and 2 or 8 are allowed. Because K divides 16, the weights 2^16, 2^32 and 2^64 are all 1 modulo m. The residue of a 32-bit or 64-bit word is therefore the sum of its K-bit chunks, the sign bit of a two's-complement value weighs −1, and multiplying by 2^sh rotates a residue by sh mod K. ``mnt_out_residue`` adds the chunks in 3:2 levels whose carry out of the top bit wraps to bit 0 and ends with one K-bit addition with end-around carry. A single wrong bit changes a value by a power of two, which is never a multiple of m, so every single-bit error of a checked register is seen. K = 4 was chosen by the stuck-at coverage of one lane with its check (``mnt_out_qlane``), given under Stuck-at faults. It is the smallest K at which no fault of the lane was left that writes wrong bytes and is never flagged, and K = 8 costs 749 more cells per lane for a small gain.
 
 The codes start where each value enters the output stage.
 
@@ -550,13 +550,13 @@ The figures below were measured by the make target named with each, on this vers
      - routed, no DRC violation, no negative slack
      - ``make pnr-top N=32``, missed
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
-     - 99.79 % (12,800 of 12,827) in a sample of 20,000 of 303,472 faults, 95 % lower bound 99.69 %
+     - 99.77 % (12,854 of 12,884) in a sample of 20,000 of 303,950 faults, 95 % lower bound 99.67 %
      - ≥ 99 %
      - ``make faultsim``
    * - stuck-at faults of one requantization lane with its check that change a byte and are flagged at every wrong byte, k = 2, 4 and 8
-     - 93.54 %, 95.52 % and 97.37 % (98.32 %, 99.30 % and 99.60 % at the first wrong byte), with 3, 0 and 0 faults never flagged
+     - 93.65 %, 95.51 % and 97.32 % (98.35 %, 99.26 % and 99.57 % at the first wrong byte), with 4, 0 and 0 faults never flagged
      - none set
-     - ``make faultsim-lane``
+     - ``make faultsim-lane``, run as the last step of ``make faultsim``
 
 The structures that the requirements mandate take 10.3 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
 
@@ -601,9 +601,9 @@ The check logic is counted in full for every module of ``syn/check_modules.txt``
 Stuck-at faults
 ~~~~~~~~~~~~~~~
 
-The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,303 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
+The array and the accumulator unit of the N = 8 build are synthesized apart, with the accumulator memories left as black boxes and modelled at their pins, and each cell pin is held at 0 and at 1 while seven layers recorded at the ports of the two modules are replayed (14,312 cycles, 15 tiles). A fault changes an output when drained accumulator data differ from the fault-free replay. It is flagged when every tile whose data it changes gets a verdict other than CLEAN or fails the drain re-check. The replay has no retry. The definitions, the stimulus and the flow are given in the fault simulation notes of the verification manual.
 
-Of the 27 faults in the sample that change an output and are not flagged, 26 lie in the first copy of the array's pass-sequence check and its pass record (``mnt_array_side``), on the pass count and its parity, the record pointer and the gates that form the pass start and the entry write. They lose tile ends, so later tiles of their bank get no verdict. The last is a buffer of the accumulator whose fault stops every verdict. For 18 of the 27 the first tile they change is flagged and for the other 9 it gets no verdict, so the engine ends the layer with ``fault_o`` at that tile, by the retry or by the tile bound. No fault of the sample gives its first changed tile a CLEAN verdict. Earlier runs showed a pixel-index bit of the first accumulator lane and the drain bank select writing wrong data with CLEAN verdicts, which the checksum lane's own sideband and bank select now catch, and 45 escapes in the pass-sequence check, which the second copy of the check in its own module and the check of the record index reduced to the 26 above.
+Of the 30 faults in the sample that change an output and are not flagged, 29 lie in the first copy of the array's pass-sequence check (``mnt_array_side``), on the pass count with its increment and parity, the bank and reject flag of the sequence, the compare with the layer's pass count and the gates that form the pass start. They lose tile ends, so later tiles get no verdict or are moved. The last is on the accumulator's drain read enable, at one inverter that synthesis shares between the holds of the two drain bank selects (``rd_bank_q`` and ``rd_check_bank_q``). With that pin stuck at 0 both selects stay at bank 1 once it is read, so later drains of bank 0 return data and checksum words of bank 1, which pass the re-check, and five tiles get CLEAN verdicts with changed data. For 17 of the 30 the first tile they change is flagged and for the other 13 it gets no verdict, so the engine ends the layer with ``fault_o`` at that tile, by the retry or by the tile bound. No fault of the sample gives its first changed tile a CLEAN verdict. Earlier runs showed a pixel-index bit of the first accumulator lane and the drain bank select writing wrong data with CLEAN verdicts, which the checksum lane's own sideband and bank select now catch except through the shared inverter above, and 45 escapes in the pass-sequence check, which the second copy of the check in its own module and the check of the record index reduced to 26 in the run before the ports were given a drive and a load.
 
 One requantization lane with its residue check (``mnt_out_qlane``) is synthesized alone for each modulus m = 2^k − 1 of the output checks, and every pin fault is simulated on 3,000 operand sets whose bytes a model of the requantization gives. A fault is flagged when the check fails at every value whose byte it changes.
 
@@ -616,19 +616,19 @@ One requantization lane with its residue check (``mnt_out_qlane``) is synthesize
      - Flagged at the first wrong byte
      - Never flagged
    * - 2 (3)
-     - 5,544 (4,373 and 1,171)
-     - 93.54 %
-     - 98.32 %
-     - 3
+     - 5,551 (4,375 and 1,176)
+     - 93.65 %
+     - 98.35 %
+     - 4
    * - 4 (15)
-     - 5,953 (4,362 and 1,591)
-     - 95.52 %
-     - 99.30 %
+     - 5,942 (4,367 and 1,575)
+     - 95.51 %
+     - 99.26 %
      - 0
    * - 8 (255)
-     - 6,664 (4,409 and 2,255)
-     - 97.37 %
-     - 99.60 %
+     - 6,691 (4,413 and 2,278)
+     - 97.32 %
+     - 99.57 %
      - 0
 
-Every fault that is not flagged at all of its wrong bytes lies in the lane and gives an error that is a multiple of m at some values. They are in the partial products of the multiplier (2,013, 1,387 and 837 faults), the shifter (26, 21 and 3) and the lane's stage enables (30, 26 and 6), whose faults escape where the old and new residues agree. The three faults never flagged at k = 2 are in the multiplier. Before the sign run of q was compared, 17, 12 and 7 faults of the shifter were never flagged, because a stuck select or sign fill changed a whole run of the quotient's sign copies. K = 4 is kept, because k = 8 adds 711 cells to each lane, about 11,400 for the 16 lanes at N = 32, for 1.85 points at every wrong byte and 0.30 at the first, and the check share is already over its budget. The flow and the classes are given in the fault simulation notes.
+Every fault that is not flagged at all of its wrong bytes lies in the lane and gives an error that is a multiple of m at some values. They are in the partial products of the multiplier (1,978, 1,390 and 848 faults), the shifter (26, 20 and 3) and the lane's stage enables (30, 30 and 8), whose faults escape where the old and new residues agree. The four faults never flagged at k = 2 are in the multiplier, and one of them changes 293 bytes. Before the sign run of q was compared, 17, 12 and 7 faults of the shifter were never flagged, because a stuck select or sign fill changed a whole run of the quotient's sign copies. K = 4 is kept, because k = 8 adds 749 cells to each lane, about 12,000 for the 16 lanes at N = 32, for 1.81 points at every wrong byte and 0.31 at the first, and the check share is already over its budget. The flow and the classes are given in the fault simulation notes.
