@@ -91,10 +91,6 @@
       sweep_addr_text.delete();
     endfunction
 
-    function int sweep_cycles(tb_time later, tb_time earlier);
-      return int'((longint'(later) - longint'(earlier)) / longint'(period));
-    endfunction
-
     // read data 6 cycles after the AR handshake, write responses 4 cycles after the last beat,
     // no backpressure and no interleaving
     function void sweep_memory();
@@ -121,7 +117,7 @@
         for (int i = 0; i < 40; i++) begin
           apb.access(0, REG_STATUS, 0, st, err, 1);
           if (st[STATUS_BUSY]) begin
-            at = sweep_cycles($time, sweep_push_t);
+            at = meet_cycles($time, sweep_push_t);
             if (sweep_ref_busy < 0 || at < sweep_ref_busy) sweep_ref_busy = at;
             break;
           end
@@ -139,9 +135,9 @@
       push(l);
       finish_layer(l, CODE_OK);
       if (hung) recover();
-      sweep_ref_last = sweep_last_t == 0 ? -1 : sweep_cycles(sweep_last_t, sweep_push_t);
-      sweep_ref_done = sweep_resp_t == 0 ? -1 : sweep_cycles(sweep_resp_t, sweep_push_t);
-      sweep_ref_end  = sweep_irq_t == 0 ? -1 : sweep_cycles(sweep_irq_t, sweep_push_t);
+      sweep_ref_last = sweep_last_t == 0 ? -1 : meet_cycles(sweep_last_t, sweep_push_t);
+      sweep_ref_done = sweep_resp_t == 0 ? -1 : meet_cycles(sweep_resp_t, sweep_push_t);
+      sweep_ref_end  = sweep_irq_t == 0 ? -1 : meet_cycles(sweep_irq_t, sweep_push_t);
       sweep_busy_rise(shape);
       mnt_report::note($sformatf(
                        "reference layer: BUSY %0d, descriptor's last beat (H) %0d, last write response %0d, irq_o %0d cycles after the push, %s",
@@ -218,8 +214,8 @@
                           t_push,
                           sweep_abort_t
                           ));
-      rel = sweep_cycles(sweep_abort_t, sweep_push_t);
-      from_h = sweep_last_t == 0 ? 0 : sweep_cycles(sweep_abort_t, sweep_last_t);
+      rel = meet_cycles(sweep_abort_t, sweep_push_t);
+      from_h = sweep_last_t == 0 ? 0 : meet_cycles(sweep_abort_t, sweep_last_t);
       if (rel != aim || (sweep_last_t != 0 && rel - from_h != sweep_ref_last))
         mnt_report::note($sformatf(
                          "%s: aimed at push + %0d, descriptor's last beat %0d cycles after the push",
@@ -271,14 +267,14 @@
       while ($time < t_end + tb_time'(quiet) * period) @(posedge sys.clk);
       late = 0;
       foreach (sweep_addr_t[i]) begin
-        after = sweep_cycles(sweep_addr_t[i], t_end);
+        after = meet_cycles(sweep_addr_t[i], t_end);
         if (after >= 0) text = $sformatf("%s %0d cycles after the end", sweep_addr_text[i], after);
         else if (code == CODE_ABORTED && !sweep_addr_held[i] &&
                  sweep_addr_t[i] > sweep_abort_t + 8 * period)
           text = $sformatf(
               "new %s %0d cycles after the ABORT's access phase",
               sweep_addr_text[i],
-              sweep_cycles(
+              meet_cycles(
                   sweep_addr_t[i], sweep_abort_t
               )
           );

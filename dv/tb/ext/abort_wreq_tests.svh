@@ -50,7 +50,7 @@
         ar_held = axi_vif.arvalid === 1'b1 && axi_vif.arready !== 1'b1;
         aw_held = axi_vif.awvalid === 1'b1 && axi_vif.awready !== 1'b1;
 
-        // weight request waiting inside the block, counted for the log only
+        // weight request waiting inside the block, which the test needs at least once
         if (tb.dut.wgt_dma_rd_valid === 1'b1 && tb.dut.dma_wgt_rd_ready === 1'b0) wreq_held++;
       end
     endtask
