@@ -105,7 +105,7 @@
     // second cycle, one cycle apart
     task sweep_busy_rise(mnt_layer_cfg shape);
       mnt_layer l;
-      bit [31:0] st, unused;
+      bit [31:0] st;
       bit err;
       int at;
       sweep_ref_busy = -1;

@@ -269,10 +269,7 @@
     task test_abort_wreq();
       mnt_layer_cfg shape, wide, held;
       meet_start();
-      axi.timing.rlat_min = 6;
-      axi.timing.rlat_max = 6;
-      axi.timing.blat_min = 4;
-      axi.timing.blat_max = 4;
+      sweep_memory();
       set_irq_enable(4'h3);
       fork
         wreq_watch();
