@@ -1,6 +1,7 @@
 # layout, equivalence and gate-level runs, outside the per-landing CI
 
-export PNR_CORES ?= 4
+export PNR_CORES ?= $(shell nproc)
+PNR_SIZES ?= 32 8
 export PNR_ROUTER := $(ROUTER_EXE)
 TOP_BUILD := $(CURDIR)/$(BUILD)/pnr_top
 GLS_ROUTED := $(TOP_BUILD)/n8/flow/results/asap7/mnt_top_n8/base/6_final.v
@@ -9,7 +10,19 @@ GLS_BUILD := $(BUILD)/gls
 GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr-top gls gls-units
+.PHONY: pnr pnr-top gls gls-units
+
+# every size is laid out and the gate-level test run before a failure is reported
+pnr:
+	@mkdir -p $(TOP_BUILD); rm -f $(TOP_BUILD)/verdicts.new; \
+	status=0; for size in $(PNR_SIZES); do \
+	  tools/pnr/run_top.sh $$size $(TOP_BUILD) && echo "pnr N=$$size: PASS" >> $(TOP_BUILD)/verdicts.new || \
+	    { status=1; echo "pnr N=$$size: FAIL" >> $(TOP_BUILD)/verdicts.new; }; \
+	done; \
+	$(MAKE) --no-print-directory gls && echo "gls N=8: PASS" >> $(TOP_BUILD)/verdicts.new || \
+	  { status=1; echo "gls N=8: FAIL" >> $(TOP_BUILD)/verdicts.new; }; \
+	mv $(TOP_BUILD)/verdicts.new $(TOP_BUILD)/verdicts.txt; cat $(TOP_BUILD)/verdicts.txt; \
+	[ $$status -eq 0 ] || { echo "pnr: FAIL"; exit 1; }; echo "pnr: PASS"
 
 pnr-top:
 	@tools/pnr/run_top.sh $(N) $(TOP_BUILD)
