@@ -44,14 +44,18 @@ elab:
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
 
+# every size is synthesized before a failure is reported
 synth:
-	@for size in $(SIZES); do \
+	@status=0; for size in $(SIZES); do \
 	  echo "synthesis N=$$size"; \
-	  mkdir -p $(BUILD)/synth; $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1 || \
-	    { tail -20 $(BUILD)/synth/n$$size.log; exit 1; }; \
-	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size > $(BUILD)/synth/n$$size/summary.txt; \
-	  status=$$?; cat $(BUILD)/synth/n$$size/summary.txt; [ $$status -eq 0 ] || exit 1; \
-	done
+	  mkdir -p $(BUILD)/synth; \
+	  if ! $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1; then \
+	    tail -20 $(BUILD)/synth/n$$size.log; status=1; continue; \
+	  fi; \
+	  $(SYNTH_SUMMARY) $(BUILD)/synth/n$$size $$size > $(BUILD)/synth/n$$size/summary.txt || status=1; \
+	  cat $(BUILD)/synth/n$$size/summary.txt; \
+	done; \
+	[ $$status -eq 0 ] || { echo "synth: FAIL"; exit 1; }; echo "synth: PASS"
 
 cases:
 	python3 -m venv $(BUILD)/cases/venv && $(BUILD)/cases/venv/bin/pip install -q numpy onnx onnxruntime
