@@ -29,6 +29,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
+export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pin_edge.tcl
 
 export NUM_CORES ?= 4
 
