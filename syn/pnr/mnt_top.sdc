@@ -32,9 +32,10 @@ set_load -wire_load 4.0 [all_outputs]
 # the libraries put no transition limit on a port, so the outputs get the 320 ps of a cell input
 set_max_transition 320 [all_outputs]
 
+set_input_delay -clock clk -max $io_max {*}$reference [get_ports rst_ni]
+set_input_delay -clock clk -min $io_min {*}$reference [get_ports rst_ni]
+
 # rst_ni reaches only the clear pins of the two synchronizer flops, which take it asynchronously
 # and release it two edges later, so its own edge has no timing to meet. The synchronized reset
 # behind them is timed at every flop for recovery and removal.
-set_input_delay -clock clk -max $io_max {*}$reference [get_ports rst_ni]
-set_input_delay -clock clk -min $io_min {*}$reference [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
