@@ -187,6 +187,7 @@ def main():
     results = os.path.join(work, "results", "asap7", name, "base")
     problems = []
     row = {"name": name}
+    ports = None
 
     text = read(synth_log, problems)
     if text is not None:
