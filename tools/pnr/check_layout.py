@@ -7,8 +7,12 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+SUPPLIES = ("VDD", "VSS")
 EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
               "set_disable_timing", "set_case_analysis", "set_clock_groups")
+
+# the timer gives a slack of this size or more where no path is timed
+UNCONSTRAINED_SLACK = 1e29
 
 
 def read(path, problems):
@@ -180,6 +184,71 @@ def exceptions_with_reasons(sdc_text, problems):
     return count
 
 
+def read_corners(text, problems):
+    """Figures of the final report hook, with the slacks as written."""
+    figures = {}
+    for line in text.splitlines():
+        words = line.split()
+        try:
+            if words[0] in ("unconstrained", "supply") and "error" in words[1:3]:
+                problems.append(f"6_corners.rpt: {line.strip()}")
+                figures[f"supply_{words[1]}" if words[0] == "supply" else words[0]] = None
+            elif words[0] in ("cells", "unrouted") and len(words) == 2:
+                figures[words[0]] = int(words[1])
+            elif words[0] == "area" and len(words) == 2:
+                figures["area"] = float(words[1])
+            elif words[0] in ("setup", "hold") and len(words) == 3 and words[1] in CORNERS:
+                figures[f"{words[0]}_{words[1]}"] = (float(words[2]), words[2])
+            elif words[0] == "tns" and len(words) == 4 and words[1] in ("setup", "hold") \
+                    and words[2] in CORNERS:
+                figures[f"tns_{words[1]}_{words[2]}"] = (float(words[3]), words[3])
+            elif words[0] == "unconstrained" and len(words) == 2:
+                figures["unconstrained"] = int(words[1])
+            elif words[0] == "supply" and len(words) == 3:
+                figures[f"supply_{words[1]}"] = int(words[2])
+            else:
+                problems.append(f"unparsed line in 6_corners.rpt: {line!r}")
+        except (ValueError, IndexError):
+            problems.append(f"unparsed line in 6_corners.rpt: {line!r}")
+    return figures
+
+
+def check_corners(figures, problems, row):
+    """Routing, slack, negative slack sums, timed endpoints and supply nets from the hook's figures."""
+    needed = ["cells", "area", "unrouted", "unconstrained"]
+    needed += [f"{kind}_{corner}" for kind in ("setup", "hold", "tns_setup", "tns_hold")
+               for corner in CORNERS]
+    needed += [f"supply_{net}" for net in SUPPLIES]
+    for key in needed:
+        if key not in figures:
+            problems.append(f"6_corners.rpt has no {key.replace('_', ' ')}")
+    for key, value in figures.items():
+        if isinstance(value, tuple):
+            row[key] = value[0]
+        elif value is not None:
+            row[key] = value
+
+    if figures.get("unrouted"):
+        problems.append(f"{figures['unrouted']} unrouted nets")
+    for kind in ("setup", "hold"):
+        for corner in CORNERS:
+            if f"{kind}_{corner}" in figures:
+                slack, written = figures[f"{kind}_{corner}"]
+                if written.startswith("-"):
+                    problems.append(f"negative {kind} slack at {corner}: {written}")
+                elif abs(slack) >= UNCONSTRAINED_SLACK:
+                    problems.append(f"no {kind} path timed at {corner}: slack {written}")
+            if f"tns_{kind}_{corner}" in figures:
+                total, written = figures[f"tns_{kind}_{corner}"]
+                if written.startswith("-") or total != 0:
+                    problems.append(f"total negative {kind} slack at {corner}: {written}")
+    if figures.get("unconstrained"):
+        problems.append(f"{figures['unconstrained']} unconstrained endpoints")
+    for net in sorted(key[len("supply_"):] for key in figures if key.startswith("supply_")):
+        if figures[f"supply_{net}"]:
+            problems.append(f"{figures[f'supply_{net}']} faults on supply net {net}")
+
+
 def main():
     name, work, synth_log, source_sdc = sys.argv[1:5]
     reports = os.path.join(work, "reports", "asap7", name, "base")
@@ -199,27 +268,8 @@ def main():
 
     # figures written by the final report hook
     text = read(os.path.join(reports, "6_corners.rpt"), problems)
-    figures = {}
     if text is not None:
-        for line in text.splitlines():
-            words = line.split()
-            try:
-                if words[0] in ("cells", "unrouted") and len(words) == 2:
-                    figures[words[0]] = int(words[1])
-                elif words[0] == "area" and len(words) == 2:
-                    figures["area"] = float(words[1])
-                elif words[0] in ("setup", "hold") and len(words) == 3:
-                    figures[f"{words[0]}_{words[1]}"] = float(words[2])
-                else:
-                    problems.append(f"unparsed line in 6_corners.rpt: {line!r}")
-            except (ValueError, IndexError):
-                problems.append(f"unparsed line in 6_corners.rpt: {line!r}")
-        needed = ["cells", "area", "unrouted"] + [f"{kind}_{corner}" for kind in ("setup", "hold")
-                                                  for corner in CORNERS]
-        for key in needed:
-            if key not in figures:
-                problems.append(f"6_corners.rpt has no {key.replace('_', ' ')}")
-    row.update(figures)
+        check_corners(read_corners(text, problems), problems, row)
 
     # router violations, from the report and the router's own count
     text = read(os.path.join(reports, "5_route_drc.rpt"), problems)
@@ -271,7 +321,7 @@ def main():
                 problems.append(f"{len(missing)} outputs without a transition limit, "
                                 f"such as {missing[0]}")
 
-    # transition, capacitance and fanout limits, from the final report
+    # transition, capacitance and fanout limits and the timer's own violation counts, from the final report
     text = read(os.path.join(reports, "6_finish.rpt"), problems)
     if text is not None:
         sections = report_sections(text)
@@ -316,6 +366,15 @@ def main():
                 else:
                     row[f"{kind}_limit"] = limit
                     row[f"{kind}_slack"] = slack
+        for kind in ("setup", "hold"):
+            body = sections.get(f"finish {kind}_violation_count")
+            count = re.fullmatch(rf"{kind} violation count (\d+)", (body or "").strip())
+            if not count:
+                problems.append(f"6_finish.rpt has no {kind} violation count")
+                continue
+            row[f"{kind}_violations"] = int(count.group(1))
+            if row[f"{kind}_violations"]:
+                problems.append(f"{row[f'{kind}_violations']} {kind} violations in the final report")
 
     # exceptions with their reasons, and none but those of the source
     text = read(source_sdc, problems)
@@ -326,20 +385,15 @@ def main():
         if written != given:
             problems.append(f"{written} exceptions in the final timing, {given} in {os.path.basename(source_sdc)}")
 
-    if row.get("unrouted", 0) > 0:
-        problems.append(f"{row['unrouted']} unrouted nets")
     if row.get("drc", 0) > 0 or row.get("drc_log", 0) > 0:
         problems.append(f"{max(row.get('drc', 0), row.get('drc_log', 0))} router DRC violations")
-    for kind in ("setup", "hold"):
-        for corner in CORNERS:
-            slack = row.get(f"{kind}_{corner}")
-            if slack is not None and slack < 0:
-                problems.append(f"negative {kind} slack at {corner}")
 
     row["problems"] = problems
     with open(os.path.join(os.path.dirname(os.path.abspath(synth_log)), "check.json"), "w") as handle:
         json.dump(row, handle, indent=1)
-    for key in ("synth_cells", "cells", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "drc",
+    for key in ("synth_cells", "cells", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
+                "tns_setup_WC", "tns_hold_WC", "tns_setup_BC", "tns_hold_BC", "setup_violations",
+                "hold_violations", "unconstrained", "supply_VDD", "supply_VSS", "drc",
                 "unrouted", "ports", "exceptions", "slew_limit", "slew_slack", "slew_violations",
                 "capacitance_limit", "capacitance_slack", "capacitance_violations", "fanout_limit",
                 "fanout_slack", "fanout_violations"):
