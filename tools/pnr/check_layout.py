@@ -249,6 +249,24 @@ def check_corners(figures, problems, row):
             problems.append(f"{figures[f'supply_{net}']} faults on supply net {net}")
 
 
+def read_drc_report(text, problems):
+    """Violations of the router's DRC report, each a type line with its sources and box."""
+    count = 0
+    unparsed = []
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        if line.startswith("violation type: "):
+            count += 1
+        elif count and re.fullmatch(r"\s+(srcs: .*|bbox = \(.*\) - \(.*\) on Layer \S+)", line):
+            continue
+        else:
+            unparsed.append(line)
+    if unparsed:
+        problems.append(f"{len(unparsed)} unparsed lines in 5_route_drc.rpt, such as {unparsed[0]!r}")
+    return count
+
+
 def main():
     name, work, synth_log, source_sdc = sys.argv[1:5]
     reports = os.path.join(work, "reports", "asap7", name, "base")
@@ -274,7 +292,7 @@ def main():
     # router violations, from the report and the router's own count
     text = read(os.path.join(reports, "5_route_drc.rpt"), problems)
     if text is not None:
-        row["drc"] = len(re.findall(r"^\s*violation type", text, re.MULTILINE))
+        row["drc"] = read_drc_report(text, problems)
     text = read(os.path.join(logs, "5_2_route.log"), problems)
     if text is not None:
         if "Complete detail routing" not in text:
@@ -284,6 +302,11 @@ def main():
             problems.append("route log has no violation count")
         else:
             row["drc_log"] = int(counts[-1])
+    if row.get("drc", 0) > 0 or row.get("drc_log", 0) > 0:
+        problems.append(f"{max(row.get('drc', 0), row.get('drc_log', 0))} router DRC violations")
+    if "drc" in row and "drc_log" in row and row["drc"] != row["drc_log"]:
+        problems.append(f"5_route_drc.rpt lists {row['drc']} violations, the route log counts "
+                        f"{row['drc_log']}")
 
     # every port but the clock has a maximum and a minimum delay
     netlist = read(os.path.join(results, "6_final.v"), problems)
@@ -385,15 +408,12 @@ def main():
         if written != given:
             problems.append(f"{written} exceptions in the final timing, {given} in {os.path.basename(source_sdc)}")
 
-    if row.get("drc", 0) > 0 or row.get("drc_log", 0) > 0:
-        problems.append(f"{max(row.get('drc', 0), row.get('drc_log', 0))} router DRC violations")
-
     row["problems"] = problems
     with open(os.path.join(os.path.dirname(os.path.abspath(synth_log)), "check.json"), "w") as handle:
         json.dump(row, handle, indent=1)
     for key in ("synth_cells", "cells", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
                 "tns_setup_WC", "tns_hold_WC", "tns_setup_BC", "tns_hold_BC", "setup_violations",
-                "hold_violations", "unconstrained", "supply_VDD", "supply_VSS", "drc",
+                "hold_violations", "unconstrained", "supply_VDD", "supply_VSS", "drc", "drc_log",
                 "unrouted", "ports", "exceptions", "slew_limit", "slew_slack", "slew_violations",
                 "capacitance_limit", "capacitance_slack", "capacitance_violations", "fanout_limit",
                 "fanout_slack", "fanout_violations"):
