@@ -1,15 +1,27 @@
 #!/usr/bin/env python3
 """Check a routed design from the flow's reports: check_layout.py NAME WORK SYNTH_LOG SDC."""
 
+import collections
 import json
 import os
 import re
+import subprocess
 import sys
 
 CORNERS = ("WC", "BC")
 SUPPLIES = ("VDD", "VSS")
 EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
               "set_disable_timing", "set_case_analysis", "set_clock_groups")
+SDC_READER = os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "sdc_commands.tcl")
+
+# the flow adds these to the commands of the source SDC
+FLOW_COMMANDS = ("current_design", "set_propagated_clock")
+
+VALUE_OPTIONS = ("-name", "-period", "-clock", "-reference_pin", "-from", "-to", "-through",
+                 "-rise_from", "-fall_from", "-rise_to", "-fall_to", "-rise_through", "-fall_through",
+                 "-comment")
+THROUGH_OPTIONS = ("-through", "-rise_through", "-fall_through")
+NUMBER = re.compile(r"[-+]?(\d+\.?\d*|\.\d+)([eE][-+]?\d+)?")
 
 # the timer gives a slack of this size or more where no path is timed
 UNCONSTRAINED_SLACK = 1e29
@@ -166,22 +178,170 @@ def boundary_pins(netlist, top, ports):
 
 
 def exceptions_with_reasons(sdc_text, problems):
-    """Count the exceptions of the source SDC, each of which must follow a comment."""
-    count = 0
+    """Exceptions of the source SDC, each of which must sit right under a comment line."""
     comment = False
     for line in sdc_text.splitlines():
         text = line.strip()
-        if not text:
-            comment = False
-            continue
         if text.startswith("#"):
             comment = True
             continue
-        if text.split()[0] in EXCEPTIONS:
-            count += 1
-            if not comment:
-                problems.append(f"exception without a reason: {text!r}")
-    return count
+        words = text.split()
+        if words and words[0] in EXCEPTIONS and not comment:
+            problems.append(f"exception without a reason on the line above: {text!r}")
+        comment = False
+
+
+def source_commands(path, problems):
+    """Commands of the source SDC with its variables worked out, as lists of words."""
+    try:
+        run = subprocess.run(["tclsh", SDC_READER, path], capture_output=True, text=True, timeout=60)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        problems.append(f"cannot evaluate {os.path.basename(path)}: {error}")
+        return None
+    if run.returncode != 0:
+        message = (run.stderr.strip() or run.stdout.strip()).replace("\n", " ")
+        problems.append(f"cannot evaluate {os.path.basename(path)}: {message}")
+        return None
+    return [line.split() for line in run.stdout.splitlines() if line.strip()]
+
+
+OBJECT_QUERY = re.compile(r"\[get_(ports|pins|cells|nets|clocks)\s+(?:\{([^{}]*)\}|([^\s\[\]{}]+))\]")
+
+
+def written_commands(sdc):
+    """Commands of a written SDC as lists of words, each object query as kind:name,name."""
+    def objects(match):
+        names = match.group(2) if match.group(2) is not None else match.group(3)
+        return f"{match.group(1)}:{','.join(sorted(names.replace(chr(92), '').split()))}"
+
+    found = []
+    for line in commands(sdc):
+        text = " ".join(line.split())
+        if not text or text.startswith("#"):
+            continue
+        shaped = re.sub(r"\{(\S*)\}", r"\1", OBJECT_QUERY.sub(objects, text))
+        found.append((text, shaped.split()))
+    return found
+
+
+def options(words):
+    """Options with their values, bare options and the other words of one command."""
+    valued = collections.defaultdict(list)
+    flags = set()
+    rest = []
+    index = 1
+    while index < len(words):
+        word = words[index]
+        if word in VALUE_OPTIONS and index + 1 < len(words):
+            valued[word].append(re.sub(r"^clocks:", "", words[index + 1]))
+            index += 2
+            continue
+        if word.startswith("-") and not NUMBER.fullmatch(word):
+            flags.add(word)
+        else:
+            rest.append(word)
+        index += 1
+    return valued, flags, rest
+
+
+def shape(words):
+    """One command in a form that does not depend on the order of options or the digits written."""
+    def plain(word):
+        word = re.sub(r"^clocks:", "", word)
+        return f"{float(word):.4f}" if NUMBER.fullmatch(word) else word
+
+    valued, flags, rest = options(words)
+    groups = sorted(f"{option} {plain(value)}" for option, values in valued.items()
+                    if option not in THROUGH_OPTIONS for value in values)
+    groups += sorted(flags)
+    groups += [plain(word) for word in rest]
+    for option in THROUGH_OPTIONS:
+        groups += [f"{option} {value}" for value in valued.get(option, [])]
+    return " ".join([words[0]] + groups)
+
+
+def compare(title, source, written, problems):
+    """The same commands, as many times each, in the source and in the final SDC."""
+    expected = collections.Counter(shape(words) for words in source)
+    seen = collections.Counter()
+    for text, words in written:
+        form = shape(words)
+        seen[form] += 1
+        if seen[form] > expected[form]:
+            problems.append(f"{title} not in the source: {text!r}")
+    for form in (expected - seen).elements():
+        problems.append(f"{title} of the source not in the final timing: {form!r}")
+
+
+def tally(findings, message, text):
+    """Count a finding and keep its first line."""
+    if message not in findings:
+        findings[message] = [0, text]
+    findings[message][0] += 1
+
+
+def check_constraints(source, written, problems, row):
+    """The final SDC holds the clock, uncertainty, port delays and exceptions of the source, and nothing else."""
+    clocks = [words for words in source if words[0] == "create_clock"]
+    if len(clocks) != 1 or len(options(clocks[0])[0]["-name"]) != 1:
+        problems.append(f"the source creates {len(clocks)} clocks, one named clock is expected")
+        return
+    name = options(clocks[0])[0]["-name"][0]
+    compare("clock", clocks, [(text, words) for text, words in written if words[0] == "create_clock"],
+            problems)
+    for text, words in written:
+        if words[0] == "create_clock":
+            row["period"] = " ".join(options(words)[0]["-period"])
+
+    compare("clock uncertainty", [words for words in source if words[0] == "set_clock_uncertainty"],
+            [(text, words) for text, words in written if words[0] == "set_clock_uncertainty"], problems)
+
+    # the clock tree is timed as built
+    compare("propagated clock", [["set_propagated_clock", name]],
+            [(text, words) for text, words in written if words[0] == "set_propagated_clock"], problems)
+
+    compare("exception", [words for words in source if words[0] in EXCEPTIONS],
+            [(text, words) for text, words in written if words[0] in EXCEPTIONS], problems)
+    row["exceptions"] = sum(1 for _, words in written if words[0] in EXCEPTIONS)
+
+    # port delays, by command and kind
+    expected = collections.defaultdict(set)
+    for words in source:
+        if words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        valued, flags, rest = options(words)
+        values = [word for word in rest if NUMBER.fullmatch(word)]
+        if valued["-clock"] != [name] or len(values) != 1:
+            problems.append(f"source port delay without clock {name} or one value: {' '.join(words)!r}")
+            continue
+        for kind in [kind for kind in ("max", "min") if f"-{kind}" in flags] or ["max", "min"]:
+            expected[(words[0], kind)].add(f"{float(values[0]):.4f}")
+    findings = {}
+    for text, words in written:
+        if words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        valued, flags, rest = options(words)
+        values = [word for word in rest if NUMBER.fullmatch(word)]
+        if valued["-clock"] != [name]:
+            tally(findings, f"port delay not from clock {name}", text)
+        if flags - {"-max", "-min", "-add_delay"}:
+            tally(findings, "port delay with options that the source does not give", text)
+        if len(values) != 1:
+            tally(findings, "port delay without one value", text)
+            continue
+        for kind in [kind for kind in ("max", "min") if f"-{kind}" in flags] or ["max", "min"]:
+            allowed = expected[(words[0], kind)]
+            if f"{float(values[0]):.4f}" not in allowed:
+                tally(findings, f"{kind} port delay other than the source's "
+                                f"{' '.join(sorted(allowed)) or 'none'}", text)
+
+    # every command comes from the source or from the flow
+    allowed = set(FLOW_COMMANDS) | {words[0] for words in source}
+    for text, words in written:
+        if words[0] not in allowed:
+            tally(findings, f"command {words[0]} that the source does not give", text)
+    for message, (count, text) in findings.items():
+        problems.append(f"{message}: {count} line{'s' if count > 1 else ''}, such as {text!r}")
 
 
 def read_corners(text, problems):
@@ -399,19 +559,18 @@ def main():
             if row[f"{kind}_violations"]:
                 problems.append(f"{row[f'{kind}_violations']} {kind} violations in the final report")
 
-    # exceptions with their reasons, and none but those of the source
+    # clock, delays and exceptions as in the source, and each exception with its reason
     text = read(source_sdc, problems)
-    if text is not None and sdc is not None:
-        given = exceptions_with_reasons(text, problems)
-        written = sum(1 for line in commands(sdc) if line.split()[:1] and line.split()[0] in EXCEPTIONS)
-        row["exceptions"] = written
-        if written != given:
-            problems.append(f"{written} exceptions in the final timing, {given} in {os.path.basename(source_sdc)}")
+    if text is not None:
+        exceptions_with_reasons(text, problems)
+        source = source_commands(source_sdc, problems)
+        if source is not None and sdc is not None:
+            check_constraints(source, written_commands(sdc), problems, row)
 
     row["problems"] = problems
     with open(os.path.join(os.path.dirname(os.path.abspath(synth_log)), "check.json"), "w") as handle:
         json.dump(row, handle, indent=1)
-    for key in ("synth_cells", "cells", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
+    for key in ("synth_cells", "cells", "area", "period", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
                 "tns_setup_WC", "tns_hold_WC", "tns_setup_BC", "tns_hold_BC", "setup_violations",
                 "hold_violations", "unconstrained", "supply_VDD", "supply_VSS", "drc", "drc_log",
                 "unrouted", "ports", "exceptions", "slew_limit", "slew_slack", "slew_violations",
