@@ -8,9 +8,10 @@ name=mnt_top_n$size
 dir=$build/n$size
 cores=${PNR_CORES:-4}
 router=${PNR_ROUTER:-$(command -v laypnr)}
-[ -x "$router" ] || { echo "$name: no router"; exit 1; }
 
+# an earlier run's results go first, so that a run that stops early leaves none behind
 rm -rf "$dir"
+[ -x "$router" ] || { echo "$name: no router"; exit 1; }
 mkdir -p "$dir"
 status=0
 
