@@ -48,7 +48,7 @@ mutants:
 synth:
 	@status=0; for size in $(SIZES); do \
 	  echo "synthesis N=$$size"; \
-	  mkdir -p $(BUILD)/synth; \
+	  rm -rf $(BUILD)/synth/n$$size $(BUILD)/synth/n$$size.log; mkdir -p $(BUILD)/synth; \
 	  if ! $(SYNTH) $(SYNTH_SCRIPT) $$size $(BUILD)/synth/n$$size > $(BUILD)/synth/n$$size.log 2>&1; then \
 	    tail -20 $(BUILD)/synth/n$$size.log; status=1; continue; \
 	  fi; \
