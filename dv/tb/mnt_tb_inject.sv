@@ -1162,13 +1162,20 @@ module mnt_tb_inject #(
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[out_stage_req-10])
             `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[out_stage_req-10])
           end
-          17, 18: begin
-            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.prod_res_q[out_stage_req-10])
-            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.rem_res_q[out_stage_req-10])
-            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[out_stage_req-10])
-            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[out_stage_req-10])
-            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[out_stage_req-10])
-            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[out_stage_req-10])
+          17: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.prod_res_q[7])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.rem_res_s7)
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[7])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[7])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[7])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[7])
+          end
+          18: begin
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.part_res_s8)
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[8])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[8])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[8])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[8])
           end
           19: begin
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.byte_s9)

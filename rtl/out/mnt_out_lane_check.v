@@ -79,6 +79,18 @@ module mnt_out_lane_check #(
     end
   endfunction
 
+  // times 2^-amount, the inverse rotation
+  function [K-1:0] mod_unrot;
+    input [K-1:0] a;
+    input [ROT_W-1:0] amount;
+    integer i;
+    begin
+      for (i = 0; i < K; i = i + 1) begin
+        mod_unrot[i] = a[(i+{{(32-ROT_W) {1'b0}}, amount})&(K-1)];
+      end
+    end
+  endfunction
+
   // operand residues
   reg [K-1:0] acc_res_s1;
   reg [K-1:0] bias_res_s1;
@@ -92,16 +104,19 @@ module mnt_out_lane_check #(
   reg [K-1:0] shift_res_s2;
   reg [1:0] id_s2;
 
-  // expected product, carried to the product register
-  reg [K-1:0] prod_res_q[3:8];
+  // expected product, carried to the product register and on to the remainder subtraction
+  reg [K-1:0] prod_res_q[3:7];
   reg [K-1:0] shift_res_q[3:6];
   reg [1:0] id_q[3:9];
   reg bad_q[3:9];
 
   // remainder and round bit of the shift, and the fine shift amount
-  reg [K-1:0] rem_res_q[7:8];
+  reg [K-1:0] rem_res_s7;
   reg round_q[7:8];
   reg [FINE_W-1:0] amount_q[7:8];
+
+  // expected residue of q * 2^sh, the product less the remainder
+  reg [K-1:0] part_res_s8;
 
   // coarse shift amount and sign of u, for the sign run of the quotient
   reg [SHIFT_W-FINE_W-1:0] coarse_q[7:8];
@@ -218,12 +233,16 @@ module mnt_out_lane_check #(
       .residue_o(quotient_res)
   );
 
-  wire [K-1:0] quotient_part = mod_rot(
-      mod_drop(quotient_res, quotient[PROD_W-1]), amount_q[8][ROT_W-1:0]
+  // r(q) * 2^sh + r(rem) = r(u) is checked as r(q) = (r(u) - r(rem)) * 2^-sh, whose right side
+  // comes from registers. The difference is formed one stage earlier, and an all-ones product
+  // residue, which no fault-free value has, is kept as all ones so that it still fails here.
+  wire [K-1:0] part_res = (prod_res_q[7] == {K{1'b1}}) ? {K{1'b1}} : mod_sub(
+      prod_res_q[7], rem_res_s7
   );
-  wire quotient_bad = (mod_add(
-      quotient_part, rem_res_q[8]
-  ) != prod_res_q[8]) || (fine_i[0] != round_q[8]);
+  wire [K-1:0] quotient_expected = mod_unrot(part_res_s8, amount_q[8][ROT_W-1:0]);
+  wire quotient_bad = (mod_drop(
+      quotient_res, quotient[PROD_W-1]
+  ) != quotient_expected) || (fine_i[0] != round_q[8]);
 
   // q[63-sh] and every bit above it are copies of the sign of u. A stuck select or sign fill in
   // the shifter sets or clears a whole run of these bits, an error of (2^j - 1) * 2^i that the
@@ -291,7 +310,7 @@ module mnt_out_lane_check #(
     end
     if (stage_en_i[6]) begin
       prod_res_q[7] <= prod_res_q[6];
-      rem_res_q[7]  <= rem_res;
+      rem_res_s7    <= rem_res;
       round_q[7]    <= round_bit;
       amount_q[7]   <= shift_i[FINE_W-1:0];
       coarse_q[7]   <= shift_i[SHIFT_W-1:FINE_W];
@@ -300,14 +319,13 @@ module mnt_out_lane_check #(
       bad_q[7]      <= bad_q[6] || product_bad;
     end
     if (stage_en_i[7]) begin
-      prod_res_q[8] <= prod_res_q[7];
-      rem_res_q[8]  <= rem_res_q[7];
-      round_q[8]    <= round_q[7];
-      amount_q[8]   <= amount_q[7];
-      coarse_q[8]   <= coarse_q[7];
-      sign_q[8]     <= sign_q[7];
-      id_q[8]       <= id_q[7];
-      bad_q[8]      <= bad_q[7] || amount_bad;
+      part_res_s8 <= part_res;
+      round_q[8]  <= round_q[7];
+      amount_q[8] <= amount_q[7];
+      coarse_q[8] <= coarse_q[7];
+      sign_q[8]   <= sign_q[7];
+      id_q[8]     <= id_q[7];
+      bad_q[8]    <= bad_q[7] || amount_bad;
     end
     if (stage_en_i[8]) begin
       byte_s9  <= byte_expected;
