@@ -1167,6 +1167,9 @@ module mnt_tb_inject #(
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.rem_res_s7)
             `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[7])
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[7])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.coarse_q[7])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.sign_q[7])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_par_q[7])
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[7])
             `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[7])
           end
@@ -1174,6 +1177,9 @@ module mnt_tb_inject #(
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.part_res_s8)
             `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.round_q[8])
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.amount_q[8])
+            `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.coarse_q[8])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.sign_q[8])
+            `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.shift_par_q[8])
             `MNT_OUT_FLIP(tb.dut.u_out.g_lane[j].u_qlane.u_check.id_q[8])
             `MNT_OUT_FLIP_BIT(tb.dut.u_out.g_lane[j].u_qlane.u_check.bad_q[8])
           end

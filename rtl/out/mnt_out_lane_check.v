@@ -122,6 +122,9 @@ module mnt_out_lane_check #(
   reg [SHIFT_W-FINE_W-1:0] coarse_q[7:8];
   reg sign_q[7:8];
 
+  // parity of the whole shift amount, taken from the checked shift and carried beside it
+  reg shift_par_q[7:8];
+
   // expected byte
   reg [OUT_W-1:0] byte_s9;
 
@@ -259,6 +262,13 @@ module mnt_out_lane_check #(
 
   wire sign_bad = |((quotient ^ {PROD_W{sign_q[8]}}) & sign_mask);
 
+  // The rotation sees a wrong fine amount only where the residue is not rotation invariant (0
+  // always is) and never sees the amount bits from ROT_W up, and the sign-run mask sees neither a
+  // shorter run nor a longer one over bits of q that are copies of the sign. The shift amount
+  // that these checks use is therefore also compared whole with its parity from stage 7, so that
+  // a flip of coarse_q, amount_q or the parity is seen at every value.
+  wire shift_par_bad = (^shift_q8) != shift_par_q[8];
+
   // saturation decided again from the whole quotient
   wire above = ($signed(quotient) > 64'sd127) || ((quotient == 64'd127) && fine_i[0]);
   wire below = $signed(quotient) < -64'sd128;
@@ -309,28 +319,30 @@ module mnt_out_lane_check #(
       end
     end
     if (stage_en_i[6]) begin
-      prod_res_q[7] <= prod_res_q[6];
-      rem_res_s7    <= rem_res;
-      round_q[7]    <= round_bit;
-      amount_q[7]   <= shift_i[FINE_W-1:0];
-      coarse_q[7]   <= shift_i[SHIFT_W-1:FINE_W];
-      sign_q[7]     <= product_i[PROD_W-1];
-      id_q[7]       <= id_q[6];
-      bad_q[7]      <= bad_q[6] || product_bad;
+      prod_res_q[7]  <= prod_res_q[6];
+      rem_res_s7     <= rem_res;
+      round_q[7]     <= round_bit;
+      amount_q[7]    <= shift_i[FINE_W-1:0];
+      coarse_q[7]    <= shift_i[SHIFT_W-1:FINE_W];
+      sign_q[7]      <= product_i[PROD_W-1];
+      shift_par_q[7] <= ^shift_i;
+      id_q[7]        <= id_q[6];
+      bad_q[7]       <= bad_q[6] || product_bad;
     end
     if (stage_en_i[7]) begin
-      part_res_s8 <= part_res;
-      round_q[8]  <= round_q[7];
-      amount_q[8] <= amount_q[7];
-      coarse_q[8] <= coarse_q[7];
-      sign_q[8]   <= sign_q[7];
-      id_q[8]     <= id_q[7];
-      bad_q[8]    <= bad_q[7] || amount_bad;
+      part_res_s8    <= part_res;
+      round_q[8]     <= round_q[7];
+      amount_q[8]    <= amount_q[7];
+      coarse_q[8]    <= coarse_q[7];
+      sign_q[8]      <= sign_q[7];
+      shift_par_q[8] <= shift_par_q[7];
+      id_q[8]        <= id_q[7];
+      bad_q[8]       <= bad_q[7] || amount_bad;
     end
     if (stage_en_i[8]) begin
       byte_s9  <= byte_expected;
       id_q[9]  <= id_q[8];
-      bad_q[9] <= bad_q[8] || quotient_bad || sign_bad;
+      bad_q[9] <= bad_q[8] || quotient_bad || sign_bad || shift_par_bad;
     end
   end
 
