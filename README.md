@@ -82,7 +82,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | MAC utilization, 1×1, C = K = 256, 28×28 | 86.1 % | ≥ 80 % | `test` (`top_util_1x1_n32`) |
 | Worst verdict latency after a tile's last accumulation | 23 cycles | ≤ 48 | `test` (every top-level test) |
 | Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.77 % (12,854 of 12,884) in a sample of 20,000 of 303,950 faults, 95 % lower bound 99.67 %; the CI sample of 384: 99.58 % (237 of 238), 95 % lower bound 97.66 % | ≥ 99 % | `faultsim`, `faultsim-sample` |
-| Stuck-at faults of one requantization lane with its check that change a byte and are flagged, modulus 15 | 99.26 % at the first wrong byte and 95.51 % at every wrong byte (30,637 of 32,077), none never flagged, over 3,000 operand sets | none set | `faultsim-lane` (run as the last step of `faultsim`) |
+| Stuck-at faults of one requantization lane with its check that change a byte and are flagged, modulus 15 | 99.24 % at the first wrong byte and 95.60 % at every wrong byte (30,598 of 32,007), none never flagged, over 3,000 operand sets | none set | `faultsim-lane` (run as the last step of `faultsim`) |
 | Check and duplicated logic, N = 32 | 18.2 % of cells (117,261 of 644,371) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 644,371 and 281,218 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 62 ps at N = 32, missed by 17 ps at N = 8, by the synthesis layout estimate | met | `synth`, missed at N = 8 |
@@ -105,7 +105,7 @@ This version is not released. The output path is now checked, but a flip of a be
 - Several registers of the write path are still single flops: the count of a tile's requests and of write responses, the beat count of a request at the gate, the gate's failure state and the slots of the tile tracker in the output stage, the address, final flag and response registers of the DMA's write side, and its B and AR sides. Their upsets have been reasoned about but not injected, and an upset of a count could end a tile's write early or late.
 - Most single upsets of control state that are caught end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a parameter corrupted after its load or a parameter write lost in its load (parameters are not loaded again, DR-55), a record check of the command processor (its records, the layer configuration and the DMA's requests), and many flips of the feeder's tile-last or pass-first flag (9 of 14 tile-last flips in `upset_feed_n8`). A flip of the feeder's tile-last flag can also leave a row reference in the row checker that no tile takes, and the layer then ends through the stall bound after about 4,096 cycles. This costs availability, not correctness.
 - A layer that ends through the clean abort after a write data register failed its check while its beat was presented ends UNCORRECTABLE even when the tile's retry has already written the beat again, because the engine does not track which tiles were written again.
-- The residue code modulo 15 misses a wrong value whose error is a multiple of 15. One lane with its check flags 99.26 % of the stuck-at faults that change a byte at the first wrong byte and 95.51 % at every wrong byte, and no fault of the lane is left that is never flagged (`make faultsim-lane`). The misses at some values lie in the multiplier's partial products, in runs of the shifter below the checked sign bits and in the stage enables.
+- The residue code modulo 15 misses a wrong value whose error is a multiple of 15. One lane with its check flags 99.24 % of the stuck-at faults that change a byte at the first wrong byte and 95.60 % at every wrong byte, and no fault of the lane is left that is never flagged (`make faultsim-lane`). The misses at some values lie in the multiplier's partial products, in runs of the shifter below the checked sign bits and in the stage enables.
 - The write buffer's code binds a beat to its place by an 8-bit sequence tag, so a beat read from a slot 256 beats away passes.
 - Of the stuck-at faults of the fault-simulation sample that change an output and are not flagged, all but one lie in the first copy of the array's pass-sequence check, where a stuck pass count, parity, bank flag, last-pass compare or pass-start gate loses a tile's end. The other is the accumulator's drain read enable at the one inverter that synthesis shares between the holds of the two drain bank selects, so both selects stay at bank 1 and later drains of bank 0 return words of bank 1 that pass the re-check. The first tile each fault changes is flagged or gets no verdict, so the retry or the tile bound ends the layer with `fault_o`, but the open replay shows later tiles of the same layer with CLEAN verdicts. The fault-simulation figure is from a sample of the fault list.
 - A flipped configuration field is reported one cycle after the flip and the abort follows a few cycles later, so a request formed from the flipped value in that window can still reach the bus. The layer then ends UNCORRECTABLE with `fault_o`, so such a write is not silent. A DMA address register that flips while its burst waits for AWREADY or ARREADY changes the address under valid, which no design can prevent, and is reported the same way.
