@@ -448,6 +448,8 @@ In the table r() of a 32-bit register is the residue of its bits read as an unsi
 
 The sign run of q is compared because a stuck select or sign fill in the shifter sets or clears a whole run of 4, 8, 16 or 32 bits, an error of (2^j − 1) · 2^i that m divides whenever K divides j. The mask of the run is decoded in the check from the checked shift amount, and the sign is taken from ``prod_s6``, both carried in registers of the check.
 
+The check of ``fine_s8`` is arranged for timing. The check forms r(u) − r(rem) from its own registers one stage ahead, and compares r(q), with the sign of q taken off, with that difference rotated back by the fine amount. Rotation is a bijection modulo m, so the test is the one in the table. A product residue of all ones, which no fault-free value has, is carried as all ones so that it still fails. The rotation never sees the bits of the fine amount from log2 K up, and the sign-run mask sees a shift made longer only where the extra bits of q differ from the sign. The check therefore also carries the parity of the whole checked shift from stage 7 and compares it with the shift amount it uses for q.
+
 ``mnt_out_beat_check`` takes every half of an INT8 pixel at the lane output and every raw word in the raw word register. For an INT8 half, every lane must report no failure and hold the expected pixel bit and the half that the sideband names, and the sideband's live mask, request-last, tile-last and half flag must match the parity carried from the walk and the emission position. A high half must follow a low half. For a raw word, the residue of each of its N/4 words must match the captured code less the quarter that the emission position names, the four strobes of each lane must be equal and match the quarter's live parity, and the end and last flags must agree with the quarter and the flag parity. The expected pixel bit, and for raw beats the quarter, come from a position count kept in the check module. It advances with every beat and restarts after the last pixel of a tile, so a lost, repeated or misplaced beat fails the rest of its own tile and the next tile starts clean. An INT8 half also fails when the walk check marked its pixel or one of its parameters carries another epoch, and a raw word when the walk check marked its pixel. The mark and the epoch result travel beside the lane stages with the stage enables, like the sideband parity.
 
 The beat leaves one cycle after its high half or raw word, together with its code and result (``beat_code``, ``beat_bad``). The code holds the even parity of each byte with its strobe and a copy of the last flag, and it is formed from ``byte_s9`` and the raw word register, the registers the checks read. The low half waits in ``low_bytes_q`` with its byte parities and its result. The result goes with the beat to the write buffer's gate, which handles it like a failed re-check of its pixel. The extra register stage adds one cycle to a drain and leaves the measured utilization unchanged.
@@ -554,7 +556,7 @@ The figures below were measured by the make target named with each, on this vers
      - ≥ 99 %
      - ``make faultsim``
    * - stuck-at faults of one requantization lane with its check that change a byte and are flagged at every wrong byte, k = 2, 4 and 8
-     - 93.65 %, 95.51 % and 97.32 % (98.35 %, 99.26 % and 99.57 % at the first wrong byte), with 4, 0 and 0 faults never flagged
+     - 93.55 %, 95.60 % and 97.06 % (98.26 %, 99.24 % and 99.60 % at the first wrong byte), with 5, 0 and 0 faults never flagged
      - none set
      - ``make faultsim-lane``, run as the last step of ``make faultsim``
 
@@ -616,19 +618,19 @@ One requantization lane with its residue check (``mnt_out_qlane``) is synthesize
      - Flagged at the first wrong byte
      - Never flagged
    * - 2 (3)
-     - 5,551 (4,375 and 1,176)
-     - 93.65 %
-     - 98.35 %
-     - 4
+     - 5,571 (4,383 and 1,188)
+     - 93.55 %
+     - 98.26 %
+     - 5
    * - 4 (15)
-     - 5,942 (4,367 and 1,575)
-     - 95.51 %
-     - 99.26 %
+     - 5,964 (4,376 and 1,588)
+     - 95.60 %
+     - 99.24 %
      - 0
    * - 8 (255)
-     - 6,691 (4,413 and 2,278)
-     - 97.32 %
-     - 99.57 %
+     - 6,643 (4,412 and 2,231)
+     - 97.06 %
+     - 99.60 %
      - 0
 
-Every fault that is not flagged at all of its wrong bytes lies in the lane and gives an error that is a multiple of m at some values. They are in the partial products of the multiplier (1,978, 1,390 and 848 faults), the shifter (26, 20 and 3) and the lane's stage enables (30, 30 and 8), whose faults escape where the old and new residues agree. The four faults never flagged at k = 2 are in the multiplier, and one of them changes 293 bytes. Before the sign run of q was compared, 17, 12 and 7 faults of the shifter were never flagged, because a stuck select or sign fill changed a whole run of the quotient's sign copies. K = 4 is kept, because k = 8 adds 749 cells to each lane, about 12,000 for the 16 lanes at N = 32, for 1.81 points at every wrong byte and 0.31 at the first, and the check share is already over its budget. The flow and the classes are given in the fault simulation notes.
+Every fault that is not flagged at all of its wrong bytes lies in the lane and gives an error that is a multiple of m at some values. They are in the partial products of the multiplier (2,011, 1,360 and 936 faults), the shifter (26, 21 and 3) and the lane's stage enables (30, 28 and 6), whose faults escape where the old and new residues agree. The five faults never flagged at k = 2 are in the multiplier, and one of them changes 293 bytes. Before the sign run of q was compared, 17, 12 and 7 faults of the shifter were never flagged, because a stuck select or sign fill changed a whole run of the quotient's sign copies. K = 4 is kept, because k = 8 adds 679 cells to each lane, about 11,000 for the 16 lanes at N = 32, for 1.46 points at every wrong byte and 0.36 at the first, and the check share is already over its budget. The flow and the classes are given in the fault simulation notes.

@@ -325,7 +325,7 @@ The architecture was reviewed before design work by readers who had only the req
    * - DR-63
      - A stuck select or sign fill in a requantization lane's shifter sets or clears a run of 4, 8, 16 or 32 bits of the quotient, an error of (2^j − 1) · 2^i that every modulus 2^K − 1 with K dividing j divides, so the residue check never flags it (12 faults of one lane at K = 4).
      - serious
-     - The lane check also compares bits 63 − sh to 63 of the quotient with the sign of the product, from a mask decoded in the check. No shifter fault is left that is never flagged. At K = 4 and 8 no fault of the lane is left that is never flagged, and at K = 2 three faults of the multiplier are.
+     - The lane check also compares bits 63 − sh to 63 of the quotient with the sign of the product, from a mask decoded in the check. No shifter fault is left that is never flagged. At K = 4 and 8 no fault of the lane is left that is never flagged, and at K = 2 five faults of the multiplier are (``make faultsim-lane``).
      - ``make faultsim-lane``
    * - DR-64
      - The output stage's presented-request valid, the write buffer's queue pointers or its count of owed beats flips. A spurious valid or a pointer that jumps presents a stale request again, whose burst writes the next request's beats over a tile already written, and a count flipped upward stops the output stage from reporting idle.
