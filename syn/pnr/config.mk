@@ -26,6 +26,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# transitions are repaired to 80 % of the limit, because the estimate of the wires before
+# detailed routing ran short: at N = 32 an address net of three scratchpad macros reached 342 ps
+# after extraction against the 320 ps limit.
+export SLEW_MARGIN = 20
+
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl

@@ -1,4 +1,4 @@
-# The register files leave M4 open for 0.1 um at their pin edge, beside M4 supply rails that are
+# the register files leave M4 open for 0.1 um at their pin edge, beside M4 supply rails that are
 # wide metal, and the router drops vias onto the pins there that it cannot then clear. The strip
 # beside the pins is therefore blocked on M4 in the cell, as the cell's own M1 to M3 blockages
 # do, so that every pin is reached along M4 from outside the macro.
