@@ -528,29 +528,29 @@ The figures below were measured by the make target named with each, on this vers
      - ≤ 48
      - ``make test``, the verdict-latency monitor in every top-level test
    * - synthesized cells, N = 32 and N = 8
-     - 644,371 and 281,218
+     - 645,242 and 281,150
      - 
      - ``make synth``
    * - timing at 2.5 ns, slow corner, whole block
-     - met by 62 ps at N = 32, missed by 17 ps at N = 8, by the synthesis layout estimate
+     - met by 65 ps at N = 32 and by 3 ps at N = 8, by the synthesis layout estimate
      - met
-     - ``make synth``, missed at N = 8
+     - ``make synth``
    * - check and duplicated logic, N = 32
-     - 18.2 % of cells (117,261 of 644,371)
+     - 18.3 % of cells (118,318 of 645,242)
      - ≤ 8 %
      - ``make synth``, missed
    * - mandated checks alone, N = 32 (table below)
-     - 10.3 % of cells (66,546 of 644,371)
+     - 10.5 % of cells (67,499 of 645,242)
      - ≤ 8 %
      - ``make synth``, missed
+   * - layout of the whole block at N = 32, WC and BC
+     - every net routed, no router DRC violation, setup slack +267.8 ps (WC) and +651.0 ps (BC), hold slack +53.5 ps (WC) and +12.6 ps (BC), no transition or capacitance violation, routed netlist proved equal to the RTL
+     - routed, no DRC violation, no negative slack
+     - ``make pnr`` (``make pnr-top N=32``)
    * - layout of the whole block at N = 8, WC and BC
-     - every net routed, no router DRC violation, setup slack +277.9 ps (WC) and +650.7 ps (BC), hold slack +57.8 ps (WC) and +13.6 ps (BC), no transition or capacitance violation
+     - every net routed, no router DRC violation, setup slack +248.7 ps (WC) and +619.1 ps (BC), hold slack +77.4 ps (WC) and +16.7 ps (BC), no transition or capacitance violation, routed netlist proved equal to the RTL
      - routed, no DRC violation, no negative slack
-     - ``make pnr-top N=8``
-   * - layout of the whole block at N = 32
-     - not routed: two attempts stopped in detailed routing, the better with 4,878 violations at the pin edges of the accumulator's register-file macros
-     - routed, no DRC violation, no negative slack
-     - ``make pnr-top N=32``, missed
+     - ``make pnr`` (``make pnr-top N=8``)
    * - stuck-at faults of the array and accumulator that change an output and are flagged, N = 8
      - 99.77 % (12,854 of 12,884) in a sample of 20,000 of 303,950 faults, 95 % lower bound 99.67 %
      - ≥ 99 %
@@ -560,7 +560,7 @@ The figures below were measured by the make target named with each, on this vers
      - none set
      - ``make faultsim-lane``, run as the last step of ``make faultsim``
 
-The structures that the requirements mandate take 10.3 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
+The structures that the requirements mandate take 10.5 % of the cells on their own, so the budget of 8 % cannot be met by making the other checks smaller. Their cells below are from ``make synth`` at N = 32, the same run as the check share above. The checksum lane of the accumulator is counted as one of the 33 lanes, as in the check share.
 
 .. list-table::
    :header-rows: 1
@@ -571,32 +571,32 @@ The structures that the requirements mandate take 10.3 % of the cells on their o
      - Share of the block
    * - checksum column of the array
      - ``mnt_array_ck_cell`` (32)
-     - 13,691
+     - 13,699
      - 2.12 %
    * - checksum lane of the accumulator
      - one of the 33 ``mnt_acc_lane``
-     - 526
+     - 531
      - 0.08 %
    * - row checker, 32 lanes
      - ``mnt_rck``
-     - 15,367
+     - 15,388
      - 2.38 %
    * - row and column syndromes, two copies
      - ``mnt_acc_syn`` (2)
-     - 29,151
-     - 4.52 %
+     - 30,079
+     - 4.66 %
    * - input sums
      - ``mnt_act_isum``
-     - 6,767
+     - 6,759
      - 1.05 %
    * - the two checksum filter builders
      - ``mnt_wgt_filt_tree``, ``mnt_wgt_filt_chain``
-     - 1,044
+     - 1,043
      - 0.16 %
    * - total
      -
-     - 66,546
-     - 10.33 %
+     - 67,499
+     - 10.46 %
 
 The check logic is counted in full for every module of ``syn/check_modules.txt``, with one of the N + 1 accumulator lanes and one of the two copies of the loop nest. A listed module inside another listed module is counted at its own share, and a listed module that synthesis does not keep under ``mnt_top``, for example because its outputs drive nothing, fails the count. The parity and compare logic of the command processor and the request parity checks of the DMA sit in modules of their own and are counted. The parity that the write buffer forms for each write request is not in a module of its own and is not counted.
 

@@ -64,6 +64,7 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 | `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 5 CPU hours), then the cross-check |
 | `make faultsim-crosscheck` | a few faults of the array simulated by kyupy's own simulator and by the fault loop, compared on every array output in every cycle of the first 600 (`FAULTSIM_RUN` names the finished run, default `full`) |
 | `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
+| `make pnr` | the release check of the layout: `make pnr-top` at N = 32 and at N = 8, each the whole block with all eight units, then `make gls`, printing every verdict before it fails when any one fails |
 | `make pnr-top N=8` | the whole block at N = 8 synthesized with the units kept, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners from one config and one SDC, its reports checked and its routed netlist proved equal to its RTL (`N=32` for the product) |
 | `make gls` | the routed N = 8 netlist of the whole block in the top-level smoke test, started from unknown values (`make gls-units` runs the same on a synthesis that keeps the units' ports) |
 | `make faultsim-lane` | stuck-at fault simulation of one requantization lane with its check, at the moduli 3, 15 and 255, over operands drawn for an independent model of the requantization |
@@ -83,24 +84,24 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Worst verdict latency after a tile's last accumulation | 23 cycles | ≤ 48 | `test` (every top-level test) |
 | Stuck-at faults of the array and accumulator that change an output and are flagged, N = 8 | 99.77 % (12,854 of 12,884) in a sample of 20,000 of 303,950 faults, 95 % lower bound 99.67 %; the CI sample of 384: 99.58 % (237 of 238), 95 % lower bound 97.66 % | ≥ 99 % | `faultsim`, `faultsim-sample` |
 | Stuck-at faults of one requantization lane with its check that change a byte and are flagged, modulus 15 | 99.24 % at the first wrong byte and 95.60 % at every wrong byte (30,598 of 32,007), none never flagged, over 3,000 operand sets | none set | `faultsim-lane` (run as the last step of `faultsim`) |
-| Check and duplicated logic, N = 32 | 18.2 % of cells (117,261 of 644,371) | ≤ 8 % | `synth`, missed |
-| Synthesized cells, N = 32 and N = 8 | 644,371 and 281,218 | | `synth` |
-| Timing at 2.5 ns, slow corner, whole block | met by 62 ps at N = 32, missed by 17 ps at N = 8, by the synthesis layout estimate | met | `synth`, missed at N = 8 |
-| Layout of the whole block, N = 8 | 419,554 cells, 61,842 µm², every net routed, no router DRC violation, setup slack +277.9 ps (WC) and +650.7 ps (BC), hold slack +57.8 ps (WC) and +13.6 ps (BC), no transition or capacitance violation with a driving cell on every data input and a load on every output, 6 minutes on 4 cores | routed, no DRC violation, no negative slack | `pnr-top N=8` |
-| Layout of the whole block, N = 32 | missed after two attempts, on the RTL before the output-path checks (591,667 synthesized cells, 109 macros, 6 cores): the better one stopped in detailed routing with 4,878 router DRC violations and unrouted nets after 41 minutes, with setup slack +188.7 ps at WC after global routing | routed, no DRC violation, no negative slack | `pnr-top N=32` |
-| Equivalence of the routed N = 8 netlist with its RTL | proved in 1 minute 12 seconds | proved | `pnr-top N=8` |
-| Gate-level smoke test of the routed N = 8 netlist from unknown values | passes (20 checks) on the netlist of the layout above, every control output known two clock edges after the reset is released | passes, control outputs known after reset | `gls` |
+| Check and duplicated logic, N = 32 | 18.3 % of cells (118,318 of 645,242) | ≤ 8 % | `synth`, missed |
+| Synthesized cells, N = 32 and N = 8 | 645,242 and 281,150 | | `synth` |
+| Timing at 2.5 ns, slow corner, whole block | met by 65 ps at N = 32 and by 3 ps at N = 8, by the synthesis layout estimate | met | `synth` |
+| Layout of the whole block, N = 32 | 869,297 cells with 116 macros, 254,257 µm², every net routed, no router DRC violation, setup slack +267.8 ps (WC) and +651.0 ps (BC), hold slack +53.5 ps (WC) and +12.6 ps (BC), no transition or capacitance violation, 16 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=32`) |
+| Layout of the whole block, N = 8 | 415,629 cells with 24 macros, 61,569 µm², every net routed, no router DRC violation, setup slack +248.7 ps (WC) and +619.1 ps (BC), hold slack +77.4 ps (WC) and +16.7 ps (BC), no transition or capacitance violation, 6 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=8`) |
+| Equivalence of the routed netlists with their RTL | proved at N = 32 in 4 minutes and at N = 8 in 1 minute 27 seconds | proved | `pnr` |
+| Gate-level smoke test of the routed N = 8 netlist from unknown values | passes (20 checks) on the netlist of the layout above, every control output known two clock edges after the reset is released | passes, control outputs known after reset | `pnr` (`gls`) |
 | RTL line and branch coverage, N = 8 | 97.4 % of lines and 98.2 % of branches after the listed exclusions, 28 of 30 cover points (the two of `cg_out_check` are sampled only by upset tests, which the Verilator build leaves out) | ≥ 90 % | `coverage` |
 | Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
 | Proofs | 9 SymbiYosys jobs proved (the DMA write path to a depth of 9), the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
-The check share is by module (`make synth` prints the table): the two syndrome copies 29,151 cells, the residue checks of the 16 requantization lanes 19,095 with 9,756 in the residue folds of all output-stage checks, the row checker 15,367, the checksum column 13,691, the input sums 6,767, the parameter codes 3,514, the second walk of the output stage 2,879, the exit check 2,312, the drain re-check 2,182, and under 2,000 each for the remaining checks of the array, the accumulator, the weight loader, the command processor, the DMA and the output stage.
+The check share is by module (`make synth` prints the table): the two syndrome copies 30,079 cells, the residue checks of the 16 requantization lanes 19,051 with 9,707 in the residue folds of all output-stage checks, the row checker 15,388, the checksum column 13,699, the input sums 6,759, the parameter codes 3,635, the second walk of the output stage 2,878, the exit check 2,312, the drain re-check 2,248, and under 2,000 each for the remaining checks of the array, the accumulator, the weight loader, the command processor, the DMA and the output stage.
 
 ## Known issues
 
-This version is not released. The output path is now checked, but a flip of a beat's request-last flag before the write buffer still ends its layer UNCORRECTABLE instead of a retry, several registers of the write path are still single flops whose upsets have not been analysed one by one, and the N = 32 build has not been laid out whole (see below).
+This version is not released. The output path is now checked, but a flip of a beat's request-last flag before the write buffer still ends its layer UNCORRECTABLE instead of a retry, and several registers of the write path are still single flops whose upsets have not been analysed one by one.
 
-- Check and duplicated logic take 18.2 % of the synthesized cells at N = 32 against the 8 % budget, missed after two attempts at leaner checks (15.8 % and then 12.2 % before the output path was checked). The structures that the requirements mandate (checksum column, row checker, two syndrome copies, input sums, two filter builders) take 10.3 % on their own. The checks of the output path added about 38,000 cells (5.9 %), most of them the residue checks of the 16 requantization lanes. No check was removed or weakened to reach the figure.
+- Check and duplicated logic take 18.3 % of the synthesized cells at N = 32 against the 8 % budget, missed after two attempts at leaner checks (15.8 % and then 12.2 % before the output path was checked). The structures that the requirements mandate (checksum column, row checker, two syndrome copies, input sums, two filter builders) take 10.5 % on their own. The checks of the output path added about 38,000 cells (5.9 %), most of them the residue checks of the 16 requantization lanes. No check was removed or weakened to reach the figure.
 - A flip of a beat's request-last flag (or, in a RAW layer, its half flag) between the walk and the write buffer is caught, but the gate pairs requests with their results by that flag, so the later beats of the layer leave in the wrong bursts. Their beats fail the write data check or a later tile's drain re-check and the layer ends UNCORRECTABLE with `fault_o` (or through the stall bound at N = 32) instead of one retry (`upset_out_flags_n8`, `upset_out_flags_n32`, known). Every such layer seen ended with `fault_o`.
 - Several registers of the write path are still single flops: the count of a tile's requests and of write responses, the beat count of a request at the gate, the gate's failure state and the slots of the tile tracker in the output stage, the address, final flag and response registers of the DMA's write side, and its B and AR sides. Their upsets have been reasoned about but not injected, and an upset of a count could end a tile's write early or late.
 - Most single upsets of control state that are caught end the layer as uncorrectable rather than being retried: a caught weight-load upset (slots are not fetched again), a parameter corrupted after its load or a parameter write lost in its load (parameters are not loaded again, DR-55), a record check of the command processor (its records, the layer configuration and the DMA's requests), and many flips of the feeder's tile-last or pass-first flag (9 of 14 tile-last flips in `upset_feed_n8`). A flip of the feeder's tile-last flag can also leave a row reference in the row checker that no tile takes, and the layer then ends through the stall bound after about 4,096 cycles. This costs availability, not correctness.
@@ -115,5 +116,7 @@ This version is not released. The output path is now checked, but a flip of a be
 - The DECERR sweep of `abort_wreq` acts on its errors before the weight requests that wait inside the block, so only CTRL.ABORT meets a waiting request there. At N = 8 the wait depends on a fixed placement of the 10 × 10 layer, and the test fails if no request waits.
 - The write-path properties of the DMA are proved to a depth of 9 cycles, not for all time, and the scheduler proof closes its induction at step 3 of 4.
 - The formal fault list (`make formal-faults`, outside CI) holds entries of the DMA whose text is no longer in the RTL, so that target stops on them.
-- The whole block is laid out at N = 8 only. The N = 32 build, the product, missed after two attempts on the RTL before the output-path checks: with a macro halo of 2 µm detailed routing stopped with 4,878 violations and unrouted nets after 41 minutes (setup slack +188.7 ps at WC after global routing), and with 10 µm with 7,400. Nearly all violations lie on M4 at the pin edge of 40 of the 66 accumulator register-file macros, whose 212 pins sit 0.144 µm apart on one edge. A macro placement file that keeps those edges clear has not been tried. No KLayout DRC or LVS is run.
-- The hold margin of the N = 8 layout at BC is 13.6 ps. By the synthesis layout estimate the N = 8 build misses the clock by 17 ps, on a path from the output stage's quotient register through the residue check of one requantization lane to its failure flag, while the routed N = 8 block meets setup by 277.9 ps at WC. The path has not been pipelined.
+- The layouts are checked by the router's own DRC alone. No KLayout DRC or LVS is run, and the memory macros are abstracts without layout.
+- The port delays count from the clock at one flop of the block, the first that the timer lists as the constraints are read (`u_acc/busy_q[0]`), and not from a latency chosen for the purpose. In the N = 32 layout its clock rises at 619.8 ps at WC, against 424.6 to 664.5 ps over every clock pin of the block, so an output path launched by the earliest-clocked flop is given up to 195 ps more time than if the delays counted from that flop, and an input path captured by it up to 195 ps less. The slack of the port paths against other reference points has not been measured.
+- Some margins are thin. By the synthesis layout estimate N = 8 meets the clock by 3 ps, on the accumulator lane's read-modify-write add, and the routed blocks meet hold at BC by 12.6 ps (N = 32) and 16.7 ps (N = 8).
+- `upset_out_lane` passes at its regression seed at both sizes but fails at 4 of 30 other stimulus seeds at N = 8 (12, 25, 28, 30) and at 1 of 10 at N = 32 (7), from the test's own expectations, the same as on the RTL before the lane check's last change. At 12 and 28 (N = 8) and 7 (N = 32) the flipped bit of `coarse_s7` lies below the fine shift amount, so the shifter drops it. Nothing is flagged and the scoreboard finds no wrong byte, while the test expects a flag. At 25 and 30 the flip lands on the last pixel of the tile before, which the check flags and logs there, while the test expects the tile it waits on.
