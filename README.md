@@ -63,7 +63,7 @@ The interface specification is in `doc/interface.rst`, the design in `doc/archit
 | `make faultsim-sample` | the stuck-at fault simulation flow on a fixed sample of 384 faults, failing below 99 % |
 | `make faultsim` | stuck-at fault simulation of the N = 8 array and accumulator over a recorded top-level run, on netlists read by kyupy and a bit-parallel fault loop of the project's own, on a fixed sample of 20,000 faults (`FAULTSIM_SAMPLE=0` for the whole list, about 5 CPU hours), then the cross-check |
 | `make faultsim-crosscheck` | a few faults of the array simulated by kyupy's own simulator and by the fault loop, compared on every array output in every cycle of the first 600 (`FAULTSIM_RUN` names the finished run, default `full`) |
-| `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic |
+| `make synth` | synthesis of both builds at the slow corner, worst paths and the cell share of the check logic, failing when either build misses the clock by the synthesis layout estimate |
 | `make pnr` | the release check of the layout: `make pnr-top` at N = 32 and at N = 8, each the whole block with all eight units, then `make gls`, printing every verdict before it fails when any one fails |
 | `make pnr-top N=8` | the whole block at N = 8 synthesized with the units kept, placed and routed under the OpenROAD flow scripts on ASAP7 at the slow and fast corners from one config and one SDC, its reports checked and its routed netlist proved equal to its RTL (`N=32` for the product) |
 | `make gls` | the routed N = 8 netlist of the whole block in the top-level smoke test, started from unknown values (`make gls-units` runs the same on a synthesis that keeps the units' ports) |
