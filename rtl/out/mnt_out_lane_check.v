@@ -67,19 +67,7 @@ module mnt_out_lane_check #(
     end
   endfunction
 
-  // times 2^amount is a rotation
-  function [K-1:0] mod_rot;
-    input [K-1:0] a;
-    input [ROT_W-1:0] amount;
-    integer i;
-    begin
-      for (i = 0; i < K; i = i + 1) begin
-        mod_rot[i] = a[(i-{{(32-ROT_W) {1'b0}}, amount})&(K-1)];
-      end
-    end
-  endfunction
-
-  // times 2^-amount, the inverse rotation
+  // times 2^-amount is a rotation to the right
   function [K-1:0] mod_unrot;
     input [K-1:0] a;
     input [ROT_W-1:0] amount;
