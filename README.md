@@ -87,9 +87,9 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Check and duplicated logic, N = 32 | 18.3 % of cells (118,318 of 645,242) | ≤ 8 % | `synth`, missed |
 | Synthesized cells, N = 32 and N = 8 | 645,242 and 281,150 | | `synth` |
 | Timing at 2.5 ns, slow corner, whole block | met by 65 ps at N = 32 and by 3 ps at N = 8, by the synthesis layout estimate | met | `synth` |
-| Layout of the whole block, N = 32 | 869,297 cells with 116 macros, 254,257 µm², every net routed, no router DRC violation, setup slack +267.8 ps (WC) and +651.0 ps (BC), hold slack +53.5 ps (WC) and +12.6 ps (BC), no transition or capacitance violation, 16 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=32`) |
-| Layout of the whole block, N = 8 | 415,629 cells with 24 macros, 61,569 µm², every net routed, no router DRC violation, setup slack +248.7 ps (WC) and +619.1 ps (BC), hold slack +77.4 ps (WC) and +16.7 ps (BC), no transition or capacitance violation, 6 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=8`) |
-| Equivalence of the routed netlists with their RTL | proved at N = 32 in 4 minutes and at N = 8 in 1 minute 27 seconds | proved | `pnr` |
+| Layout of the whole block, N = 32 | 869,297 cells with 116 macros, 254,257 µm², every net routed, no router DRC violation, setup slack +267.8 ps (WC) and +651.0 ps (BC), hold slack +53.5 ps (WC) and +12.6 ps (BC), no transition or capacitance violation, 13 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=32`) |
+| Layout of the whole block, N = 8 | 415,629 cells with 24 macros, 61,569 µm², every net routed, no router DRC violation, setup slack +248.7 ps (WC) and +619.1 ps (BC), hold slack +77.4 ps (WC) and +16.7 ps (BC), no transition or capacitance violation, 5 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=8`) |
+| Equivalence of the routed netlists with their RTL | proved at N = 32 in 3 minutes 16 seconds and at N = 8 in 1 minute 6 seconds | proved | `pnr` |
 | Gate-level smoke test of the routed N = 8 netlist from unknown values | passes (20 checks) on the netlist of the layout above, every control output known two clock edges after the reset is released | passes, control outputs known after reset | `pnr` (`gls`) |
 | RTL line and branch coverage, N = 8 | 97.4 % of lines and 98.2 % of branches after the listed exclusions, 28 of 30 cover points (the two of `cg_out_check` are sampled only by upset tests, which the Verilator build leaves out) | ≥ 90 % | `coverage` |
 | Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
