@@ -91,7 +91,7 @@ Each figure was measured by the make target named with it, at N = 32 unless stat
 | Layout of the whole block, N = 8 | 415,629 cells with 24 macros, 61,569 µm², every net routed, no router DRC violation, setup slack +248.7 ps (WC) and +619.1 ps (BC), hold slack +77.4 ps (WC) and +16.7 ps (BC), no transition or capacitance violation, 5 minutes on 8 cores | routed, no DRC violation, no negative slack | `pnr` (`pnr-top N=8`) |
 | Equivalence of the routed netlists with their RTL | proved at N = 32 in 3 minutes 16 seconds and at N = 8 in 1 minute 6 seconds | proved | `pnr` |
 | Gate-level smoke test of the routed N = 8 netlist from unknown values | passes (20 checks) on the netlist of the layout above, every control output known two clock edges after the reset is released | passes, control outputs known after reset | `pnr` (`gls`) |
-| RTL line and branch coverage, N = 8 | 97.4 % of lines and 98.2 % of branches after the listed exclusions, 28 of 30 cover points (the two of `cg_out_check` are sampled only by upset tests, which the Verilator build leaves out) | ≥ 90 % | `coverage` |
+| RTL line and branch coverage, N = 8 | 97.2 % of lines and 98.1 % of branches after the listed exclusions, 28 of 30 cover points (the two of `cg_out_check` are sampled only by upset tests, which the Verilator build leaves out) | ≥ 90 % | `coverage` |
 | Planted faults | 30 deliberate test bugs: 28 caught, 2 waived as equivalent | all caught or proved | `mutants` |
 | Proofs | 9 SymbiYosys jobs proved (the DMA write path to a depth of 9), the same properties pass as SVA in 6 simulations | all proved | `formal` |
 
